@@ -1,0 +1,501 @@
+Interface specification
+=======================
+
+Inconnu-TSN (``icn_switch``) is a store-and-forward Ethernet switch with twelve 10 Mb/s spur
+ports on MII, two 1 Gb/s trunk ports on GMII and a host port reached over APB. This document
+says what is seen at its ports and registers, fully enough to build a reference model and tests
+from. Where two requests can meet on one address or resource, the outcome is given, or the
+order is stated to be free.
+
+Features that are not built yet (frame preemption, Qbv gates, credit-based shapers, FRER, Qci,
+timestamps) are not described here. Until they are, every class is sent on the express path and
+every gate is open.
+
+Parameters
+----------
+
+=================  ============  ======================  =====================================
+Parameter          Full size     Layout configuration    Meaning
+=================  ============  ======================  =====================================
+``NUM_SPUR``       12            4                       spur ports present, from port 0
+``NUM_TRUNK``      2             1                       trunk ports present, from port 12
+``BUF_CELLS``      1,536         1,536                   128-byte buffer cells
+``NUM_DESC``       2,048         2,048                   queue descriptors
+``FDB_ENTRIES``    2,048         2,048                   FDB entries, 4 ways per bucket
+=================  ============  ======================  =====================================
+
+Port numbers never change with the configuration: spurs are 0 to 11, trunks 12 and 13, the host
+port 14. A port that is not present has no logic, is never a VLAN member in effect, and reads as
+down. Port masks are 15 bits wide, bit ``p`` for port ``p``.
+
+Ports
+-----
+
+Vectors of per-port signals put spur ``p`` at bit ``p`` (``mii_rxd[4p+3:4p]``) and trunk ``t``
+at bit ``t`` (port ``12 + t``).
+
+=====================  =====  ==============  ================================================
+Signal                 Dir    Clock           Meaning
+=====================  =====  ==============  ================================================
+``clk_core``           in                     400 MHz core clock, also the APB clock
+``rst_core_n``         in     async           core reset, active low
+``mii_rx_clk[p]``      in                     2.5 MHz receive clock from the PHY
+``mii_rxd[4p+:4]``     in     ``mii_rx_clk``  receive nibble
+``mii_rx_dv[p]``       in     ``mii_rx_clk``  receive data valid
+``mii_rx_er[p]``       in     ``mii_rx_clk``  receive error
+``mii_tx_clk[p]``      in                     2.5 MHz transmit clock from the PHY
+``mii_txd[4p+:4]``     out    ``mii_tx_clk``  transmit nibble
+``mii_tx_en[p]``       out    ``mii_tx_clk``  transmit enable
+``mii_tx_er[p]``       out    ``mii_tx_clk``  transmit error
+``rst_spur_rx_n[p]``   in     async           spur receive domain reset
+``rst_spur_tx_n[p]``   in     async           spur transmit domain reset
+``gmii_rx_clk[t]``     in                     125 MHz receive clock
+``gmii_rxd[8t+:8]``    in     ``gmii_rx_clk`` receive byte
+``gmii_rx_dv[t]``      in     ``gmii_rx_clk`` receive data valid
+``gmii_rx_er[t]``      in     ``gmii_rx_clk`` receive error
+``gmii_tx_clk[t]``     in                     125 MHz transmit reference
+``gmii_gtx_clk[t]``    out                    ``gmii_tx_clk`` forwarded to the PHY
+``gmii_txd[8t+:8]``    out    ``gmii_tx_clk`` transmit byte
+``gmii_tx_en[t]``      out    ``gmii_tx_clk`` transmit enable
+``gmii_tx_er[t]``      out    ``gmii_tx_clk`` transmit error
+``rst_trunk_rx_n[t]``  in     async           trunk receive domain reset
+``rst_trunk_tx_n[t]``  in     async           trunk transmit domain reset
+``apb_psel``           in     ``clk_core``    APB select
+``apb_penable``        in     ``clk_core``    APB enable
+``apb_pwrite``         in     ``clk_core``    APB write
+``apb_paddr[15:0]``    in     ``clk_core``    byte address, bits 1:0 ignored
+``apb_pwdata[31:0]``   in     ``clk_core``    write data
+``apb_pstrb[3:0]``     in     ``clk_core``    write strobes
+``apb_prdata[31:0]``   out    ``clk_core``    read data
+``apb_pready``         out    ``clk_core``    transfer done
+``apb_pslverr``        out    ``clk_core``    transfer error, with ``apb_pready``
+``irq``                out    ``clk_core``    interrupt, active high level
+``ptp_pps``            out    ``clk_core``    1PPS
+``ptp_time_sec[47:0]`` out    ``clk_core``    PTP seconds
+``ptp_time_ns[29:0]``  out    ``clk_core``    PTP nanoseconds
+``ptp_time_valid``     out    ``clk_core``    time has been set since reset
+=====================  =====  ==============  ================================================
+
+Line timing
+-----------
+
+Receive inputs are sampled on the rising edge of their receive clock, so the PHY model changes
+them on the falling edge. Transmit outputs change shortly after the rising edge of
+``mii_tx_clk`` or ``gmii_tx_clk`` and are stable at the next rising edge, where the PHY samples
+them. ``gmii_gtx_clk`` is ``gmii_tx_clk`` passed through.
+
+The MII carries the low nibble of each byte first. Every port is full duplex. Clock frequencies
+may differ from nominal by up to 100 ppm.
+
+Frames
+------
+
+A frame on the line is a preamble, the SFD (D5), 64 to 1,522 bytes from the destination address
+to the FCS, and an idle gap. The receiver accepts any preamble of at least one 55 byte, or of
+two 5 nibbles on MII, before the SFD. Bytes before the SFD that are not preamble make the burst
+a false carrier, which is ignored and not counted. A burst that ends before its SFD is ignored.
+
+The transmitter sends seven 55 bytes, the SFD, the frame, and keeps at least 12 idle byte times
+between frames. The FCS is the IEEE 802.3 CRC-32 over the frame.
+
+A received frame is discarded and counted at its ingress port when:
+
+==================  =====================================================================
+Reason              Condition
+==================  =====================================================================
+``FCS``             the FCS is wrong, and none of the reasons below applies
+``RUNT``            fewer than 64 bytes after the SFD, or a burst that ends on a nibble
+                    boundary that is not a byte boundary
+``OVERSIZE``        more than 1,522 bytes after the SFD
+``RX_ERROR``        ``rx_er`` high while ``rx_dv`` is high
+``JABBER``          cut off by the jabber guard
+``RX_TIMEOUT``      cut off by the receive timeout
+``RX_RESET``        the port's receive domain was reset in mid-frame
+``RX_DISABLED``     receive is disabled or cut off for the port
+==================  =====================================================================
+
+The first matching row of this order wins: ``RX_RESET``, ``JABBER``, ``RX_TIMEOUT``,
+``RX_ERROR``, ``OVERSIZE``, ``RUNT``, ``FCS``.
+
+Forwarding
+----------
+
+Each received frame is classified by its first 18 bytes. A frame whose EtherType at byte 12 is
+8100 carries a tag: PCP in bits 15:13, DEI in bit 12 and VID in bits 11:0 of bytes 14 and 15. An
+untagged frame takes the port's PVID and default PCP. A tag with VID 0 (a priority tag) takes the
+PVID and keeps its own PCP. The traffic class is ``PCP_MAP`` of the ingress port at that PCP.
+
+The VLAN table has one entry per VID with a member mask, an untagged mask and a learn enable. A
+frame is dropped with ``VLAN_INGRESS`` when its ingress port is not a member of its VID.
+
+The destination mask is decided as follows:
+
+#. A DA from 01-80-C2-00-00-00 to 01-80-C2-00-00-0F is trapped: the mask is the host port only,
+   and no VLAN rule applies to it except ingress membership.
+#. Otherwise the DA and VID are looked up in the FDB. A hit gives the entry's port mask ANDed
+   with the VLAN member mask. A miss, and every broadcast, gives the VLAN member mask.
+#. The ingress port is removed from the mask. A frame with an empty mask is dropped with
+   ``NO_DEST``.
+
+After the reset walk VID 1 has members 0 to 13, all untagged, with learning on, every other VID
+has no members, and every port has PVID 1 and default PCP 0. The host port is not a member of
+VID 1, so it only receives trapped frames until software adds it.
+
+Learning
+~~~~~~~~
+
+A frame that passes every check up to forwarding (good FCS, legal length, VLAN member) and whose
+SA is unicast teaches the FDB its SA, VID and ingress port, if the VID's learn enable is set.
+Learning happens after the frame has ended, so a damaged frame never changes the FDB. The SA is
+learned even when the frame is later refused by admission.
+
+The FDB has 512 buckets of 4 ways. The bucket of a key is the XOR of the seven 9-bit slices of
+the 63-bit value ``{3'b000, VID[11:0], MAC[47:0]}``, slice 0 being bits 8:0. A learn does the
+first of these that applies:
+
+#. An entry with the same MAC and VID exists. A static entry is left alone. A dynamic entry
+   takes the new port and its age is set to 3.
+#. The lowest free way takes a new dynamic entry with age 3.
+#. The bucket is full, the learn is dropped, and ``LEARN_FULL`` is counted at the ingress port.
+
+A lookup hit on a dynamic entry does not refresh its age. Only a learn does.
+
+Aging runs one pass over all buckets every ``AGE_TIME`` microseconds. A pass decrements the age of
+each dynamic entry whose age is not 0 and removes each whose age is already 0. A dynamic entry
+that is not refreshed is therefore removed between 3 and 4 periods after its last learn. An
+``AGE_TIME`` of 0 stops aging.
+
+Egress editing
+~~~~~~~~~~~~~~
+
+A frame sent on port ``e`` leaves untagged when ``e`` is in its VLAN's untagged mask, and
+otherwise tagged with TPID 8100, its PCP, its DEI and its VID. A trapped frame and a frame
+injected by the host are sent exactly as they were received or written. A frame that leaves in
+the form it came is sent with its original FCS. Any other frame gets a new FCS, and a frame that
+becomes shorter than 64 bytes by losing its tag is padded with zero bytes to 64.
+
+Queues and admission
+--------------------
+
+Each port has eight queues, one per traffic class, and sends strictly by class, class 7 first.
+Frames of one class on one port leave in the order they were enqueued.
+
+Each copy of a frame, one per destination port, is admitted to its queue when all of these hold
+at the moment the frame-end pipeline takes it:
+
+#. the queue's cells plus the frame's cells are no more than ``CLASS_LIMIT`` of its class;
+#. the queue holds fewer frames than ``FRAME_LIMIT``;
+#. the free cell count is at least ``CELL_RESERVE``;
+#. a descriptor is free beyond those already reserved, and, for a class outside
+   ``DESC_RESERVE_CLASSES``, more than ``DESC_RESERVE`` descriptors are free.
+
+A copy refused by rule 4 is counted as ``NO_DESC`` at its egress port, any other refused copy as
+``ADMISSION``. A frame with no admitted copy uses no descriptor and its cells are freed at once.
+A frame whose ingress writer finds no free cell is dropped as ``NO_BUFFER``. A frame takes
+``ceil(length / 128)`` cells, where the length includes the FCS.
+
+Drop reasons
+------------
+
+Every frame that enters and does not leave on every port of its mask is counted under exactly
+one reason per missing copy. Reasons of the whole frame are counted at the ingress port, reasons
+of one copy at the egress port.
+
+==============  ====  ===========  ===========================================================
+Reason          Code  Counted at   Cause
+==============  ====  ===========  ===========================================================
+``FCS``         1     ingress      bad FCS
+``RUNT``        2     ingress      too short
+``OVERSIZE``    3     ingress      too long
+``RX_ERROR``    4     ingress      receive error signalled by the PHY
+``JABBER``      5     ingress      jabber cut-off
+``RX_TIMEOUT``  6     ingress      receive timeout
+``REASSEMBLY``  7     ingress      not used yet
+``RX_RESET``    8     ingress      receive domain reset in mid-frame
+``VLAN_INGRESS`` 9    ingress      ingress port not a member of the VID
+``NO_DEST``     10    ingress      empty destination mask
+``NO_BUFFER``   11    ingress      no free cell
+``ADMISSION``   12    egress       queue or class limit, or cell reserve
+``NO_DESC``     13    egress       no free descriptor
+``MAX_SDU``     14    ingress      not used yet
+``BLOCKED``     15    ingress      not used yet
+``GATE_CLOSED`` 16    ingress      not used yet
+``METER_RED``   17    ingress      not used yet
+``FRER_DUP``    18    ingress      not used yet
+``FRER_ROGUE``  19    ingress      not used yet
+``PORT_DOWN``   20    egress       egress port down, or flushed from its queue
+``RX_DISABLED`` 21    ingress      receive disabled or cut off
+==============  ====  ===========  ===========================================================
+
+Port guards
+-----------
+
+The guards protect each spur. Trunks have none.
+
+The jabber guard counts the bytes of each receive burst (``rx_dv`` high). When the count passes
+``JABBER_LIMIT``, the frame is discarded as ``JABBER``, receive is cut off, ``RX_CUTOFF`` is
+counted and the ``RX_CUTOFF`` interrupt status is set. While cut off the port receives nothing,
+and each frame that arrives is counted as ``RX_DISABLED``. Writing 1 to ``PORT_REENABLE`` bit 0
+restores receive from the next frame start and counts ``RX_REENABLE``. A re-enable while
+``rx_dv`` is still high waits for it to fall.
+
+The receive timeout ends a frame when no nibble arrives for ``RX_TIMEOUT`` core cycles in
+mid-frame, which happens when the PHY's clock or data stops. The frame is discarded as
+``RX_TIMEOUT``. Receive is not cut off.
+
+The transmit watchdog cuts transmit off when the transmit FIFO holds data that is not taken for
+``TX_STALL`` core cycles, or one transmission runs past ``TX_MAX_BYTES`` bytes. The frame in
+progress is abandoned with ``tx_er``, the transmit FIFO is flushed through its reset handshake,
+``TX_CUTOFF`` is counted and its interrupt status is set. The port is then down: its queued
+frames are flushed and counted as ``PORT_DOWN``, and frames forwarded to it are counted the same
+way, until ``PORT_REENABLE`` bit 1 is written, which counts ``TX_REENABLE``. A stopped transmit
+clock that comes back never sends the rest of the old frame.
+
+A transmit FIFO that runs empty in mid-frame drives ``tx_er`` for the rest of that frame and
+counts ``TX_UNDERRUN``. The port stays up.
+
+Resets
+------
+
+Each clock domain has its own reset, asynchronous in assertion and synchronous in release.
+
+``rst_core_n`` resets all core logic. After it, the tables and counters are set up by a hardware
+walk of about 4,200 core cycles. Until the walk ends, no receive FIFO passes data to the core, so
+no frame is received, and ``apb_pready`` stays low, so an APB access started in the first cycle
+after reset completes when the walk ends. Frames on the wires during the reset and the walk are
+lost without being counted. Transmit outputs are idle.
+
+A spur or trunk receive reset takes that port's receive down. A frame being passed to the core
+is discarded as ``RX_RESET``. Nothing arriving during the reset is received or counted. After
+release the receiver waits for ``rx_dv`` low, then takes the next frame.
+
+A spur or trunk transmit reset takes that port's transmit down. ``tx_en`` is low during the
+reset. The frame in progress is abandoned and the port is down, with its queues flushed as for a
+watchdog cut-off, until the reset ends. The next frame queued after the release is sent whole.
+
+Each line FIFO half stays in reset until both of its halves are out of reset, so no entry is
+written into a FIFO whose other side is in reset.
+
+Host port
+---------
+
+Software sends a frame by writing ``HOST_TX_CTRL`` with the destination mask, class and length
+in bytes without FCS (60 to 1,518), then ``ceil(length / 4)`` words to ``HOST_TX_DATA``, byte 0
+of the frame in bits 7:0. After the last word the host port appends the FCS and injects the
+frame. It goes to exactly the ports of its mask, is admitted like any other frame, and is never
+edited. ``HOST_TX_STATUS`` bit 0 is set while a frame is being written or injected. Writing
+``HOST_TX_CTRL`` while it is set, or more data words than the length needs, returns
+``pslverr``.
+
+Frames queued for port 14 are extracted one at a time into a 2 KiB buffer. ``HOST_RX_STATUS``
+shows whether a frame is ready, its length including FCS and its ingress port. Each read of
+``HOST_RX_DATA`` returns the next four bytes, byte 0 in bits 7:0. Writing ``HOST_RX_POP``
+discards the rest of the frame and starts the next one. The ``HOST_RX`` interrupt status is set
+when a frame becomes ready. A frame waits in its queue while the buffer is full.
+
+PTP clock
+---------
+
+The PTP clock holds 48-bit seconds, 30-bit nanoseconds and a 32-bit fraction of a nanosecond.
+On every core cycle it adds ``INCR_NS`` nanoseconds and ``INCR_FRAC`` / 2^32 nanoseconds,
+2.5 ns after reset. Nanoseconds roll over into seconds at 10^9. The time bus shows the time
+every cycle. ``ptp_pps`` is high while the nanoseconds are below ``PPS_WIDTH``. Software can set
+the time, or add a signed offset in nanoseconds (magnitude below 10^9), through ``TIME_CMD``. The
+``PPS`` interrupt status is set at each second boundary.
+
+Register map
+------------
+
+The APB address is a byte address. Bits 15:12 select a region, and bits 11:0 the register in it.
+Every register is 32 bits wide. A write with ``pstrb`` other than 1111, an access to an unmapped
+address and a write to a read-only register complete with ``pslverr`` and change nothing. Reset
+values are given in hexadecimal. Table accesses add wait states.
+
+Global (0x0000)
+~~~~~~~~~~~~~~~
+
+======  ==============  ====  ===========  ==============================================
+Offset  Name            Type  Reset        Fields
+======  ==============  ====  ===========  ==============================================
+0x000   ``ID``          RO    49434E54     identification
+0x004   ``VERSION``     RO    00010000     release
+0x008   ``STATUS``      RO    00000001     bit 0: init walk done
+0x00C   ``SCRATCH``     RW    00000000     free for software
+0x010   ``IRQ_STATUS``  W1C   00000000     interrupt status, bits below
+0x014   ``IRQ_ENABLE``  RW    00000000     enable per status bit
+0x020   ``JABBER_LIMIT`` RW   000007D0     bytes per receive burst (spurs)
+0x024   ``RX_TIMEOUT``  RW    00000640     core cycles without a nibble (spurs)
+0x028   ``TX_STALL``    RW    00000640     core cycles the transmit FIFO may stall (spurs)
+0x02C   ``TX_MAX_BYTES`` RW   00000640     bytes of one transmission (spurs)
+======  ==============  ====  ===========  ==============================================
+
+``irq`` is high while any enabled status bit is set. Status bits are set by their event and
+cleared by writing 1. An event in the same cycle as the clearing write leaves the bit set.
+
+===  ===============  =====================================================
+Bit  Name             Set when
+===  ===============  =====================================================
+0    ``RX_CUTOFF``    a jabber guard cuts a port off
+1    ``TX_CUTOFF``    a transmit watchdog cuts a port off
+2    ``FDB_DONE``     a software FDB command finishes
+3    ``HOST_RX``      a frame becomes ready for extraction
+4    ``HOST_TX``      an injected frame has been handed to the buffer
+5    ``PPS``          the PTP clock passes a second boundary
+6    ``LEARN_FULL``   a learn finds its bucket full
+===  ===============  =====================================================
+
+Ports (0x1000)
+~~~~~~~~~~~~~~
+
+Port ``p`` has a block at 0x1000 + 0x40 * p, for p from 0 to 14.
+
+======  ================  ====  ========  ======================================================
+Offset  Name              Type  Reset     Fields
+======  ================  ====  ========  ======================================================
+0x00    ``PORT_CTRL``     RW    00000003  bit 0: receive enable, bit 1: transmit enable
+0x04    ``PORT_VLAN``     RW    00000001  bits 11:0: PVID, bits 14:12: default PCP
+0x08    ``PORT_PCP_MAP``  RW    00FAC688  traffic class of PCP n in bits 3n+2:3n
+0x0C    ``PORT_STATUS``   RO    varies    bit 0: receive cut off, bit 1: transmit cut off,
+                                          bit 2: receive in reset, bit 3: transmit in reset
+0x10    ``PORT_REENABLE`` WO    00000000  write 1 to bit 0 (receive) or bit 1 (transmit)
+======  ================  ====  ========  ======================================================
+
+A port with transmit disabled is down, as after a watchdog cut-off. A port with receive disabled
+counts each frame it receives as ``RX_DISABLED``.
+
+Counters (0x2000)
+~~~~~~~~~~~~~~~~~
+
+Counter ``c`` of port ``p`` is at 0x2000 + 0x100 * p + 4 * c. Counters count from 0 after the
+reset walk, wrap at 2^32 and are read only. A read of a low octet word latches the high word,
+which the next read of the high word of the same pair returns, so the pair reads consistently.
+
+=======  ===================  ================================================================
+Counter  Name                 Counts
+=======  ===================  ================================================================
+0        ``RX_FRAMES``        frames received with good FCS and legal length
+1, 2     ``RX_OCTETS``        their bytes, DA to FCS, low and high word
+3        ``TX_FRAMES``        frames transmitted whole
+4, 5     ``TX_OCTETS``        their bytes, DA to FCS, low and high word
+6        ``TX_UNDERRUN``      frames cut by an empty transmit FIFO
+7        ``RX_CUTOFF``        jabber cut-offs
+8        ``RX_REENABLE``      receive re-enables
+9        ``TX_CUTOFF``        watchdog cut-offs
+10       ``TX_REENABLE``      transmit re-enables
+11       ``LEARN_FULL``       learns dropped for a full bucket
+32 + r   ``DROP`` r           frames or copies dropped with reason code r
+=======  ===================  ================================================================
+
+A counter read and an increment of the same counter in the same cycle are both kept. The read
+returns the value from before or after the increment, and which one is free.
+
+FDB (0x3000)
+~~~~~~~~~~~~
+
+======  ==============  ====  ========  ========================================================
+Offset  Name            Type  Reset     Fields
+======  ==============  ====  ========  ========================================================
+0x00    ``FDB_MAC_LO``  RW    0         MAC bits 31:0
+0x04    ``FDB_MAC_HI``  RW    0         bits 15:0: MAC bits 47:32, bits 27:16: VID
+0x08    ``FDB_PORTS``   RW    0         bits 14:0: port mask, bit 28: valid, bits 30:29: age,
+                                        bit 31: static
+0x0C    ``FDB_CMD``     RW    0         bits 3:0: operation, bits 26:16: entry index
+                                        (bucket * 4 + way) for READ; a write starts it
+0x10    ``FDB_STATUS``  RO    0         bit 0: busy, bit 1: found, bit 2: bucket full
+0x14    ``FDB_AGE_TIME`` RW   0000012C  aging period in microseconds, 0 stops aging
+======  ==============  ====  ========  ========================================================
+
+=========  ====  ===========================================================================
+Operation  Code  Action
+=========  ====  ===========================================================================
+LOOKUP     1     find MAC and VID; on a hit, found is set and the entry is loaded into the
+                 registers
+WRITE      2     install a static entry with ``FDB_PORTS`` mask; an existing entry of the key
+                 is replaced; with no free way the lowest dynamic way is replaced; bucket full
+                 is set and nothing is written when all four ways are static
+DELETE     3     remove the entry of MAC and VID, static or dynamic; found tells if it existed
+READ       4     load the entry at the index into the registers, valid or not
+FLUSH      5     remove every dynamic entry whose mask shares a port with ``FDB_PORTS``
+=========  ====  ===========================================================================
+
+A command that is written while busy is set returns ``pslverr``. When it finishes, busy clears
+and ``FDB_DONE`` is set. A command and learns reach the FDB through one engine, so they take
+effect in the order the engine accepts them, and which comes first for a learn and a command of
+the same cycle is free. A static entry written by software is never changed by learning or
+aging.
+
+VLAN (0x4000)
+~~~~~~~~~~~~~
+
+======  =================  ====  =====  =======================================================
+Offset  Name               Type  Reset  Fields
+======  =================  ====  =====  =======================================================
+0x00    ``VLAN_VID``       RW    0      bits 11:0: VID of the next command
+0x04    ``VLAN_MEMBERS``   RW    0      bits 14:0: member mask, bit 31: learn enable
+0x08    ``VLAN_UNTAGGED``  RW    0      bits 14:0: untagged mask
+0x0C    ``VLAN_CMD``       WO    0      write 1: read entry into the registers,
+                                        write 2: write the registers into the entry
+======  =================  ====  =====  =======================================================
+
+The access completes when the table has been read or written. A frame whose header is parsed
+before a write uses the old entry, and one parsed after it the new entry.
+
+Buffer and queues (0x5000)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+======  =======================  ====  ========  ================================================
+Offset  Name                     Type  Reset     Fields
+======  =======================  ====  ========  ================================================
+0x000   ``FREE_CELLS``           RO    varies    free cells, not counting the list's tail
+0x004   ``FREE_DESC``            RO    varies    free descriptors, not counting reservations
+0x008   ``CELL_RESERVE``         RW    00000010  free cells below which copies are refused
+0x00C   ``DESC_RESERVE``         RW    00C00040  bits 11:0: descriptors kept back,
+                                                 bits 23:16: ``DESC_RESERVE_CLASSES``
+0x010   ``FRAME_LIMIT``          RW    00000100  frames per queue
+0x020   ``CLASS_LIMIT`` c        RW    00000100  at 0x020 + 4c: cells per queue of class c
+0x400   ``QUEUE_DEPTH`` q        RO    0         at 0x400 + 4q, q = 8 * port + class:
+                                                 bits 11:0 cells, bits 27:16 frames
+======  =======================  ====  ========  ================================================
+
+Limits take effect from the next frame admitted. Lowering a limit below a queue's current depth
+removes nothing.
+
+Host port (0x6000)
+~~~~~~~~~~~~~~~~~~
+
+======  ===================  ====  =====  ====================================================
+Offset  Name                 Type  Reset  Fields
+======  ===================  ====  =====  ====================================================
+0x000   ``HOST_TX_CTRL``     WO    0      bits 14:0: mask, bits 18:16: class,
+                                          bits 31:20: length without FCS
+0x004   ``HOST_TX_DATA``     WO    0      next four frame bytes
+0x008   ``HOST_TX_STATUS``   RO    0      bit 0: busy
+0x010   ``HOST_RX_STATUS``   RO    0      bit 0: frame ready, bits 14:4: length with FCS,
+                                          bits 19:16: ingress port
+0x014   ``HOST_RX_DATA``     RO    0      next four frame bytes; 0 past the end
+0x018   ``HOST_RX_POP``      WO    0      any write: drop the current frame
+======  ===================  ====  =====  ====================================================
+
+Time (0x7000)
+~~~~~~~~~~~~~
+
+======  ======================  ====  ========  ==============================================
+Offset  Name                    Type  Reset     Fields
+======  ======================  ====  ========  ==============================================
+0x000   ``TIME_SEC_HI``         RO    0         captured seconds bits 47:32
+0x004   ``TIME_SEC_LO``         RO    0         captured seconds bits 31:0
+0x008   ``TIME_NS``             RO    0         captured nanoseconds
+0x00C   ``TIME_INCR_NS``        RW    00000002  nanoseconds added per cycle, bits 7:0
+0x010   ``TIME_INCR_FRAC``      RW    80000000  fraction added per cycle
+0x014   ``TIME_OFFSET``         RW    0         signed nanoseconds for the add command
+0x018   ``TIME_CMD``            WO    0         bit 0: capture, bit 1: set, bit 2: add offset
+0x01C   ``TIME_PPS_WIDTH``      RW    05F5E100  1PPS high time in nanoseconds
+0x020   ``TIME_SET_SEC_HI``     RW    0         seconds bits 47:32 for the set command
+0x024   ``TIME_SET_SEC_LO``     RW    0         seconds bits 31:0 for the set command
+0x028   ``TIME_SET_NS``         RW    0         nanoseconds for the set command
+======  ======================  ====  ========  ==============================================
+
+Capture copies the current time into the read registers in one cycle. Set loads the set
+registers and clears the fraction. Add offset adds ``TIME_OFFSET`` to the time, borrowing from or
+carrying into the seconds. ``ptp_time_valid`` rises with the first set. A command word with
+several bits does capture, then set, then add.

@@ -1,0 +1,265 @@
+Microarchitecture
+=================
+
+Inconnu-TSN is a store-and-forward switch with one shared packet buffer. Every port's line
+side ends in a gray-coded FIFO per direction, and everything behind those FIFOs runs on the
+400 MHz core clock. A received frame is packed into 128-byte cells by its port's ingress
+writer, its first 64 bytes are read back by the header pipeline, and when the frame has ended
+the frame-end pipeline decides where it goes and links it into the egress queues. Each port's
+scheduler picks a class, its egress reader follows the cell chain and edits the frame, and the
+MAC sends it.
+
+This document describes the units and the interfaces between them. What is seen at the block's
+own ports and registers is in the interface specification. The port lists of the units are the
+module headers in ``rtl/``, and the widths named below come from the include files in
+``rtl/include``.
+
+Units
+-----
+
+=====================  =====================================  =============================================
+Unit                   Modules                                Job
+=====================  =====================================  =============================================
+Common cells           ``icn_sync``, ``icn_reset_sync``,      synchronizers, gray FIFO, RAM wrappers and
+                       ``icn_cdc_fifo``, ``icn_ram_sp``,      their macro models, CRC-32, arbiters, FIFO
+                       ``icn_ram_1r1w``, ``icn_crc32``,
+                       ``icn_arb_rr``, ``icn_sync_fifo``
+Spur port              ``icn_spur_port`` (12)                 MII line FIFOs, nibble codec, FCS, guards
+Trunk port             ``icn_trunk_port`` (2)                 GMII line FIFOs, byte codec, FCS
+Buffer, queue manager  ``icn_bqm``                            buffer banks, cell allocator, frame info,
+                                                              descriptors, queues, admission, flush
+Ingress writer         ``icn_bqm_writer`` (15)                byte stream to cells, header post, end event
+Egress reader          ``icn_bqm_reader`` (15)                dequeue, cell chain, editor, release
+Scheduler              ``icn_sched`` (15)                     class eligibility and strict priority
+Header pipeline        ``icn_hdr``                            parse, VLAN and FDB lookup, header result
+Forwarding             ``icn_fwd``                            VLAN table, FDB engine, learning, aging
+Frame end              ``icn_fe``                             drop, learn, admission, enqueue, counting
+Registers              ``icn_regs``                           APB slave, global and port registers, irq
+Counters               ``icn_mib``                            counter RAM and its increment engine
+Host port              ``icn_host``                           frame injection and extraction over APB
+Time                   ``icn_time``                           PTP clock, 1PPS and time bus
+=====================  =====================================  =============================================
+
+Conventions
+-----------
+
+All core units use ``clk_core`` and the synchronized core reset, active low and asynchronous.
+Control state is reset. RAM contents are not, and every table that must start cleared is
+cleared by its owner's init walk, which ends by raising the owner's ``init_done``.
+
+Valid/ready streams transfer a beat on every cycle where both are high. Valid never depends on
+ready, the payload holds still while valid is high and ready is low, and a raised valid is not
+withdrawn before its beat is taken. Ready may depend on valid in the same cycle.
+
+Request ports (``*_req`` and ``*_gnt``) follow the same rule, with the grant acting as ready.
+A grant may depend combinationally on the request. Responses come back on a one-cycle
+``*_rvalid`` strobe per client, in the order the requests were granted, with the data on a bus
+that is shared by all clients of that resource. A client keeps at most one request of a kind
+outstanding unless stated otherwise. Buffer reads are the exception: their data arrives exactly
+``ICN_BUF_RD_LAT`` (3) cycles after the grant and a client may have one read granted on every
+cycle.
+
+Flattened port arrays put port ``p`` at bits ``[W*p +: W]``. Port numbers are fixed: spurs are
+0 to 11, trunks 12 and 13, the host port 14. A configuration with fewer ports leaves the
+missing numbers without logic and reports them as down.
+
+Receive stream
+--------------
+
+A port's MAC hands each received frame to its ingress writer as a byte stream without
+backpressure, because the line cannot be stalled.
+
+==============  =====  ==========================================================================
+Signal          Width  Meaning
+==============  =====  ==========================================================================
+``rx_valid``    1      a byte is present
+``rx_data``     8      the byte, destination address first, FCS last
+``rx_first``    1      with ``rx_valid``: first byte of a frame
+``rx_end``      1      one-cycle end strobe, at least one cycle after the last byte
+``rx_status``   5      with ``rx_end``: ``ICN_RSN_OK`` or the reason the frame is discarded
+==============  =====  ==========================================================================
+
+Bytes may come on consecutive cycles. Every frame has at least one byte before its end strobe,
+so a frame that the MAC discards before its first byte (a disabled or cut-off port) never
+reaches the writer and is counted by the MAC itself. An OK frame has a good FCS and a length
+from 64 to 1,522 bytes. The MAC stops passing bytes of a frame that grows past 1,522 bytes and
+ends it at once with ``ICN_RSN_OVERSIZE``. Preamble and SFD are not passed.
+
+The host port drives the same stream, and its writer also takes a destination mask and class
+(``rx_dir_mask``, ``rx_dir_class``), sampled with ``rx_first``.
+
+Transmit stream
+---------------
+
+An egress reader hands each frame to its MAC as a valid/ready byte stream with ``tx_first`` and
+``tx_last``. ``tx_fcs_gen`` is held for the whole frame. When it is low the frame ends with its
+original FCS. When it is high the frame has no FCS, and the MAC pads it with zero bytes to 60
+bytes and appends a new FCS. The MAC adds preamble and SFD and keeps the 12-byte IPG.
+
+Once the first byte is taken, the reader must deliver each byte before the MAC needs it. If the
+line FIFO runs dry in mid-frame the MAC drives ``tx_er``, counts ``TX_UNDERRUN`` and discards
+the rest of the frame up to ``tx_last``. While the transmit side is cut off, disabled or in
+reset, the MAC takes and discards every byte, so a reader can always finish its frame.
+
+Buffer and cells
+----------------
+
+The buffer is 1,536 cells of 128 bytes, each cell 16 words of 64 bits. A buffer address is
+``{cell[10:0], word[3:0]}``. Byte ``n`` of a frame sits in byte lane ``n mod 8`` of its word,
+lane 0 in bits ``[7:0]``. A frame fills its cells in order, and the cells are chained through
+the cell-link RAM.
+
+``icn_bqm`` serves one buffer access per cycle. The header pipeline wins over every other
+client. Trunk and host writers and readers come next, spur writers and readers last, each group
+in round robin.
+
+The allocator hands out free cells on ``alloc_req``/``alloc_gnt`` with the cell on
+``alloc_cell``. One cell always stays on the free list as its tail and is never handed out, so a
+splice never writes the link of an allocated cell. When only that cell is left the allocator
+grants nothing. A writer links its cells on ``link_wr_*``, writing ``next`` into the link of
+``cell``. A reader follows the chain on ``link_rd_*``.
+
+Ingress writer
+--------------
+
+The writer holds one prefetched free cell at all times, so a frame's first byte and every cell
+boundary never wait for the allocator. It packs bytes into words and writes each full word, and
+the last partial word, through its buffer port, keeping two words of staging so that a trunk's
+byte rate never overruns it. When the first 64 bytes are written, or the frame ends sooner, it
+posts the head cell to the header pipeline on ``post_*``.
+
+When the frame ends, the writer builds its end event: head and tail cell, byte count including
+FCS, cell count and status. It also keeps the source address, bytes 6 to 11, for learning. It
+holds the event until ``done_valid`` names its head cell, so the frame-end pipeline never reads
+a stale header result. A frame without cells (the allocator had none at its first byte) has
+``ev_cells`` 0 and is released at once. If the allocator runs dry in mid-frame, the writer keeps
+counting bytes, stops writing, and ends the frame with ``ICN_RSN_NO_BUFFER``. The writer never
+frees cells itself. The writer has two event slots. That is enough because a frame is at least
+84 byte times (269 core cycles on a trunk) long and the header pipeline answers within about 60
+cycles, and an assertion checks that a third event is never needed.
+
+Header pipeline
+---------------
+
+``icn_hdr`` takes one post every 8 cycles, arbitrating among the writers in round robin. For
+each post it reads the first 8 words of the frame through its buffer port and produces the
+header result laid out in ``icn_hdr_result.vh``:
+
+#. Parse DA, SA, one 802.1Q tag (TPID 8100) and the EtherType after it, and for EtherType 88F7
+   mark the frame as PTP. A frame without a tag takes the port's PVID and default PCP. A tag
+   with VID 0 takes the PVID and keeps its PCP.
+#. Read the VLAN entry of the VID. A frame whose ingress port is not a member is dropped with
+   ``ICN_RSN_VLAN_INGRESS``. A port whose receive is disabled gives ``ICN_RSN_RX_DISABLED``.
+#. Look up the DA in the FDB. A unicast hit forwards to the entry's ports. A miss, broadcast or
+   multicast without an entry floods to the VLAN's members. A DA from 01-80-C2-00-00-00 to
+   01-80-C2-00-00-0F goes to the host port only and sets the trap bit.
+#. Remove the ingress port from the mask. An empty mask gives ``ICN_RSN_NO_DEST``.
+#. Map PCP to the traffic class through the port's map, write the result into frame info
+   under the head cell on ``fi_*``, and, in the cycle after the write is accepted, pulse
+   ``done_*`` with the cell and port.
+
+A host-port post skips the lookups and uses the directed mask and class, with the untagged mask
+all ones so the frame is sent as written.
+
+The SA is not learned here. Learning happens at frame end, so a frame that fails its FCS never
+changes the FDB.
+
+Forwarding
+----------
+
+``icn_fwd`` holds the VLAN table (4,096 entries of member mask, untagged mask and learn enable)
+and the FDB (2,048 entries as 512 buckets of 4 ways in one RAM, hashed on MAC and VID). VLAN
+reads on ``vlan_rd_*`` answer after a fixed 2 cycles with ``vlan_rd_rvalid``. FDB lookups on
+``fdb_lu_*`` and learns on ``learn_*`` are served by one pipelined engine, in order. An
+operation on a bucket that has a write in flight waits for it, so two learns of one new address
+make one entry. Software commands from the FDB region are operations of the same engine. Aging
+walks the buckets in the background at a rate set by the age time.
+
+Frame-end pipeline
+------------------
+
+``icn_fe`` takes writers' end events in round robin, one frame every 4 cycles at most, and for
+each:
+
+#. counts a frame whose status is not OK under its reason at the ingress port and frees its
+   cells on ``free_*`` (none if ``ev_cells`` is 0);
+#. reads the header result on ``fi_*``, counts ``RX_FRAMES`` with the frame's octets, and drops
+   a frame with a header reason the same way;
+#. sends a learn for the SA and VID when the learn bit is set;
+#. removes destination ports that are down, counting ``ICN_RSN_PORT_DOWN`` at each of them;
+#. asks for admission of the remaining mask on ``adm_*`` and counts each refused copy at its
+   egress port as ``ICN_RSN_NO_DESC`` or ``ICN_RSN_ADMISSION``;
+#. enqueues the frame on ``enq_*`` with the accepted mask. An empty accepted mask frees the
+   frame.
+
+Counting uses the frame-end pipeline's own event port, so one frame may need several cycles of
+counting. Every drop counts exactly one reason.
+
+Queues, admission and release
+-----------------------------
+
+``icn_bqm`` keeps 2,048 descriptors and 120 queues (port times 8 plus class), each with head,
+tail, frame count and cell count. One queue-manager pipeline performs every enqueue, dequeue,
+release and flush, one operation per cycle.
+
+An admission request names a mask, a class and a cell count. Every queue of the mask is tested
+against the rules of the interface specification, one descriptor is reserved for each accepted
+queue, and the accepted mask and the queues refused for lack of descriptors come back on
+``adm_rvalid``. Exactly one enqueue follows each admission. It writes the length and tail into
+frame info, sets the reference count to the number of queues in ``enq_mask``, links one
+descriptor into each, and returns the reservations of accepted queues that are not in the mask.
+
+``q_nonempty`` shows each queue's state, registered. A reader dequeues with ``deq_*`` and gets
+the head cell, or ``deq_empty`` if a flush emptied the queue first. After its last word it
+releases the frame with ``rel_*``. The release that brings the reference count to zero splices
+the frame's cells onto the free list in one link write. Two releases of one frame in flight at
+once are forwarded, so the frame is freed exactly once.
+
+While ``flush_port`` is high for a port, the queue manager dequeues and releases every frame in
+that port's queues and counts each as ``ICN_RSN_PORT_DOWN`` on that port.
+
+Scheduler and egress reader
+---------------------------
+
+``icn_sched`` offers its reader the highest class that is eligible: queue not empty, gate open,
+shaper credit not negative, and the port up. Classes in ``express_mask`` are offered on the
+express output, the others on the preemptable output, which is used only while preemption is
+active. Without preemption every class goes to the express reader.
+
+``icn_bqm_reader`` takes a class, dequeues, reads frame info, and streams the cell chain with two
+words of prefetch, so a trunk can be fed back to back. Its editor inserts a VLAN tag when the
+egress port is a tagged member and the frame arrived untagged, removes it when the port is in the
+untagged mask, and rewrites a priority tag's VID 0 to the frame's VID. An edited frame drops its
+old FCS and is sent with ``tx_fcs_gen`` high. Frames to the host port are never edited.
+
+Configuration bus
+-----------------
+
+``icn_regs`` decodes ``paddr[15:12]`` into 16 regions and serves regions 0 (global) and 1
+(ports) itself. Every other region belongs to one unit, which sees a one-cycle ``cfg_req`` with
+``cfg_we``, ``cfg_addr`` (byte offset in the region) and ``cfg_wdata``, and answers with a
+one-cycle ``cfg_ack`` carrying ``cfg_rdata`` and ``cfg_err`` at least one cycle later. Only one
+request is outstanding. The APB access completes on the ack, so a table access simply adds wait
+states.
+
+Counter events
+--------------
+
+Units count through valid/ready event ports carrying a port, a counter number from
+``icn_mib_map.vh`` and an octet count. An event adds one to its counter. An event for
+``RX_FRAMES`` or ``TX_FRAMES`` also adds its octet count to the 64-bit octet counter of that
+direction. Drop reason ``r`` is counter ``ICN_MIB_DROP_BASE + r``. The MIB takes one event per
+cycle in round robin over its sources.
+
+Resets and init
+---------------
+
+The core reset clears all control state, then the buffer manager, forwarding tables and counters
+run their init walks. ``core_init_done``, the AND of their ``init_done`` outputs, holds the core
+halves of the receive FIFOs, host injection and ``apb_pready`` until every walk has ended.
+
+Each line FIFO has a write half and a read half, each reset by its own domain's reset. A half
+that is reset holds the other half in reset through a synchronized handshake, and neither half
+leaves reset until both have. A MAC whose receive FIFO goes into reset in mid-frame ends that
+frame with ``ICN_RSN_RX_RESET``. A transmit FIFO in reset makes the port down, which flushes its
+queues.

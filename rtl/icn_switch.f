@@ -1,0 +1,23 @@
++incdir+rtl/include
+rtl/common/icn_sync.v
+rtl/common/icn_reset_sync.v
+rtl/common/icn_cdc_fifo.v
+rtl/common/icn_ram_sp.v
+rtl/common/icn_ram_1r1w.v
+rtl/common/icn_crc32.v
+rtl/common/icn_arb_rr.v
+rtl/common/icn_sync_fifo.v
+rtl/mac/icn_spur_port.v
+rtl/mac/icn_trunk_port.v
+rtl/bqm/icn_bqm.v
+rtl/bqm/icn_bqm_writer.v
+rtl/egress/icn_bqm_reader.v
+rtl/egress/icn_sched.v
+rtl/hdr/icn_hdr.v
+rtl/hdr/icn_fwd.v
+rtl/fe/icn_fe.v
+rtl/sw/icn_regs.v
+rtl/sw/icn_mib.v
+rtl/sw/icn_host.v
+rtl/sw/icn_time.v
+rtl/top/icn_switch.v

@@ -1,0 +1,904 @@
+// Inconnu-TSN switch top level.
+// Every port's line side crosses into the core clock through its own FIFOs, and all switching
+// runs on clk_core. Ports 0..11 are spurs, 12..13 trunks and 14 the host port, whatever the
+// configuration, so an absent port keeps its number and simply has no logic behind it.
+
+module icn_switch #(
+    parameter NUM_SPUR    = 12,
+    parameter NUM_TRUNK   = 2,
+    parameter BUF_CELLS   = 1536,
+    parameter NUM_DESC    = 2048,
+    parameter FDB_ENTRIES = 2048
+) (
+    input  wire                  clk_core,
+    input  wire                  rst_core_n,
+
+    // spur MII
+    input  wire [  NUM_SPUR-1:0] mii_rx_clk,
+    input  wire [4*NUM_SPUR-1:0] mii_rxd,
+    input  wire [  NUM_SPUR-1:0] mii_rx_dv,
+    input  wire [  NUM_SPUR-1:0] mii_rx_er,
+    input  wire [  NUM_SPUR-1:0] mii_tx_clk,
+    output wire [4*NUM_SPUR-1:0] mii_txd,
+    output wire [  NUM_SPUR-1:0] mii_tx_en,
+    output wire [  NUM_SPUR-1:0] mii_tx_er,
+    input  wire [  NUM_SPUR-1:0] rst_spur_rx_n,
+    input  wire [  NUM_SPUR-1:0] rst_spur_tx_n,
+
+    // trunk GMII
+    input  wire [  NUM_TRUNK-1:0] gmii_rx_clk,
+    input  wire [8*NUM_TRUNK-1:0] gmii_rxd,
+    input  wire [  NUM_TRUNK-1:0] gmii_rx_dv,
+    input  wire [  NUM_TRUNK-1:0] gmii_rx_er,
+    input  wire [  NUM_TRUNK-1:0] gmii_tx_clk,
+    output wire [  NUM_TRUNK-1:0] gmii_gtx_clk,
+    output wire [8*NUM_TRUNK-1:0] gmii_txd,
+    output wire [  NUM_TRUNK-1:0] gmii_tx_en,
+    output wire [  NUM_TRUNK-1:0] gmii_tx_er,
+    input  wire [  NUM_TRUNK-1:0] rst_trunk_rx_n,
+    input  wire [  NUM_TRUNK-1:0] rst_trunk_tx_n,
+
+    // APB slave, PCLK is clk_core
+    input  wire        apb_psel,
+    input  wire        apb_penable,
+    input  wire        apb_pwrite,
+    input  wire [15:0] apb_paddr,
+    input  wire [31:0] apb_pwdata,
+    input  wire [ 3:0] apb_pstrb,
+    output wire [31:0] apb_prdata,
+    output wire        apb_pready,
+    output wire        apb_pslverr,
+    output wire        irq,
+
+    // time
+    output wire        ptp_pps,
+    output wire [47:0] ptp_time_sec,
+    output wire [29:0] ptp_time_ns,
+    output wire        ptp_time_valid
+);
+
+  `include "icn_params.vh"
+
+  localparam NP = ICN_NUM_PORTS;
+  localparam MIB_SRC_FE = 0;
+  localparam MIB_SRC_FWD = 1;
+  localparam MIB_SRC_BQM = 2;
+  localparam MIB_SRC_PORT = 3;
+  localparam MIB_NUM_SRC = MIB_SRC_PORT + 14;
+
+  // Core reset and init
+  wire core_rst_n;
+  wire bqm_init_done;
+  wire fwd_init_done;
+  wire mib_init_done;
+  wire core_init_done = bqm_init_done & fwd_init_done & mib_init_done;
+
+  icn_reset_sync u_core_rst (
+      .clk      (clk_core),
+      .rst_in_n (rst_core_n),
+      .rst_out_n(core_rst_n)
+  );
+
+  // Receive streams, index = port
+  wire [     NP-1:0] port_rx_valid;
+  wire [   NP*8-1:0] port_rx_data;
+  wire [     NP-1:0] port_rx_first;
+  wire [     NP-1:0] port_rx_end;
+  wire [   NP*5-1:0] port_rx_status;
+
+  // Transmit streams, index = port
+  wire [     NP-1:0] port_tx_valid;
+  wire [     NP-1:0] port_tx_ready;
+  wire [   NP*8-1:0] port_tx_data;
+  wire [     NP-1:0] port_tx_first;
+  wire [     NP-1:0] port_tx_last;
+  wire [     NP-1:0] port_tx_fcs_gen;
+  wire [   NP*4-1:0] port_tx_inport;
+
+  // Port state
+  wire [     NP-1:0] port_down;
+  wire [     NP-1:0] port_rx_cut;
+  wire [     NP-1:0] port_tx_cut;
+  wire [     NP-1:0] port_rx_in_reset;
+  wire [     NP-1:0] port_tx_in_reset;
+
+  // Port configuration
+  wire [     NP-1:0] cfg_rx_enable;
+  wire [     NP-1:0] cfg_tx_enable;
+  wire [  NP*12-1:0] cfg_pvid;
+  wire [   NP*3-1:0] cfg_default_pcp;
+  wire [  NP*24-1:0] cfg_pcp_map;
+  wire [     NP-1:0] cfg_rx_reenable;
+  wire [     NP-1:0] cfg_tx_reenable;
+  wire [       15:0] cfg_jabber_limit;
+  wire [       15:0] cfg_rx_timeout;
+  wire [       15:0] cfg_tx_stall;
+  wire [       15:0] cfg_tx_max_bytes;
+
+  // Counter events
+  wire [ MIB_NUM_SRC-1:0] mib_ev_valid;
+  wire [ MIB_NUM_SRC-1:0] mib_ev_ready;
+  wire [4*MIB_NUM_SRC-1:0] mib_ev_port;
+  wire [6*MIB_NUM_SRC-1:0] mib_ev_counter;
+  wire [16*MIB_NUM_SRC-1:0] mib_ev_octets;
+
+  // Configuration bus
+  wire [       15:0] cfg_req;
+  wire               cfg_we;
+  wire [       11:0] cfg_addr;
+  wire [       31:0] cfg_wdata;
+  wire [       15:0] cfg_ack;
+  wire [  16*32-1:0] cfg_rdata;
+  wire [       15:0] cfg_err;
+
+  // Buffer and queue manager clients
+  wire [     NP-1:0] wr_buf_req;
+  wire [  NP*15-1:0] wr_buf_addr;
+  wire [  NP*64-1:0] wr_buf_wdata;
+  wire [     NP-1:0] wr_buf_gnt;
+  wire [     NP-1:0] rd_buf_req;
+  wire [  NP*15-1:0] rd_buf_addr;
+  wire [     NP-1:0] rd_buf_gnt;
+  wire [     NP-1:0] rd_buf_rvalid;
+  wire               hdr_buf_req;
+  wire [       14:0] hdr_buf_addr;
+  wire               hdr_buf_gnt;
+  wire               hdr_buf_rvalid;
+  wire [       63:0] buf_rdata;
+  wire [     NP-1:0] alloc_req;
+  wire [     NP-1:0] alloc_gnt;
+  wire [       10:0] alloc_cell;
+  wire [     NP-1:0] link_wr_req;
+  wire [  NP*11-1:0] link_wr_cell;
+  wire [  NP*11-1:0] link_wr_next;
+  wire [     NP-1:0] link_wr_gnt;
+  wire [     NP-1:0] link_rd_req;
+  wire [  NP*11-1:0] link_rd_cell;
+  wire [     NP-1:0] link_rd_gnt;
+  wire [     NP-1:0] link_rd_rvalid;
+  wire [       10:0] link_rd_next;
+  wire               fi_hdr_valid;
+  wire               fi_hdr_ready;
+  wire [       10:0] fi_hdr_cell;
+  wire [       61:0] fi_hdr_data;
+  wire               fe_fi_req;
+  wire [       10:0] fe_fi_cell;
+  wire               fe_fi_gnt;
+  wire               fe_fi_rvalid;
+  wire [     NP-1:0] rd_fi_req;
+  wire [  NP*11-1:0] rd_fi_cell;
+  wire [     NP-1:0] rd_fi_gnt;
+  wire [     NP-1:0] rd_fi_rvalid;
+  wire [       61:0] fi_rd_hdr;
+  wire [       10:0] fi_rd_len;
+  wire               adm_valid;
+  wire               adm_ready;
+  wire [       14:0] adm_mask;
+  wire [        2:0] adm_class;
+  wire [        3:0] adm_cells;
+  wire               adm_rvalid;
+  wire [       14:0] adm_accept;
+  wire [       14:0] adm_nodesc;
+  wire               enq_valid;
+  wire               enq_ready;
+  wire [       10:0] enq_head;
+  wire [       10:0] enq_tail;
+  wire [       10:0] enq_len;
+  wire [        2:0] enq_class;
+  wire [       14:0] enq_mask;
+  wire               free_valid;
+  wire               free_ready;
+  wire [       10:0] free_head;
+  wire [       10:0] free_tail;
+  wire [      119:0] q_nonempty;
+  wire [     NP-1:0] deq_valid;
+  wire [   NP*3-1:0] deq_class;
+  wire [     NP-1:0] deq_ready;
+  wire [     NP-1:0] deq_rvalid;
+  wire               deq_empty;
+  wire [       10:0] deq_head;
+  wire [     NP-1:0] rel_valid;
+  wire [  NP*11-1:0] rel_head;
+  wire [     NP-1:0] rel_ready;
+
+  // Header pipeline and frame end
+  wire [     NP-1:0] post_valid;
+  wire [     NP-1:0] post_ready;
+  wire [  NP*11-1:0] post_cell;
+  wire [  NP*15-1:0] post_dir_mask;
+  wire [   NP*3-1:0] post_dir_class;
+  wire [       14:0] host_post_mask;
+  wire [        2:0] host_post_class;
+  wire               hdr_done_valid;
+  wire [       10:0] hdr_done_cell;
+  wire [        3:0] hdr_done_port;
+  wire [     NP-1:0] ev_valid;
+  wire [     NP-1:0] ev_ready;
+  wire [  NP*11-1:0] ev_head;
+  wire [  NP*11-1:0] ev_tail;
+  wire [  NP*11-1:0] ev_len;
+  wire [   NP*4-1:0] ev_cells;
+  wire [   NP*5-1:0] ev_status;
+  wire [  NP*48-1:0] ev_sa;
+
+  // Forwarding
+  wire               vlan_rd_valid;
+  wire [       11:0] vlan_rd_vid;
+  wire               vlan_rd_rvalid;
+  wire [       14:0] vlan_rd_members;
+  wire [       14:0] vlan_rd_untagged;
+  wire               vlan_rd_learn;
+  wire               fdb_lu_valid;
+  wire               fdb_lu_ready;
+  wire [       47:0] fdb_lu_mac;
+  wire [       11:0] fdb_lu_vid;
+  wire               fdb_lu_rvalid;
+  wire               fdb_lu_hit;
+  wire [       14:0] fdb_lu_ports;
+  wire               learn_valid;
+  wire               learn_ready;
+  wire [       47:0] learn_mac;
+  wire [       11:0] learn_vid;
+  wire [        3:0] learn_port;
+
+  // Host port and interrupts
+  wire [       14:0] host_rx_dir_mask;
+  wire [        2:0] host_rx_dir_class;
+  wire               irq_fdb_done;
+  wire               irq_learn_full;
+  wire               irq_host_rx;
+  wire               irq_host_tx;
+  wire               irq_pps;
+  wire               time_step;
+
+  // Spur ports
+  genvar p;
+  generate
+    for (p = 0; p < 12; p = p + 1) begin : g_spur
+      if (p < NUM_SPUR) begin : g_on
+        icn_spur_port #(
+            .PORT(p)
+        ) u_port (
+            .clk_core        (clk_core),
+            .rst_core_n      (core_rst_n),
+            .init_done       (core_init_done),
+            .mii_rx_clk      (mii_rx_clk[p]),
+            .mii_rxd         (mii_rxd[4*p+:4]),
+            .mii_rx_dv       (mii_rx_dv[p]),
+            .mii_rx_er       (mii_rx_er[p]),
+            .mii_tx_clk      (mii_tx_clk[p]),
+            .mii_txd         (mii_txd[4*p+:4]),
+            .mii_tx_en       (mii_tx_en[p]),
+            .mii_tx_er       (mii_tx_er[p]),
+            .rst_rx_n        (rst_spur_rx_n[p]),
+            .rst_tx_n        (rst_spur_tx_n[p]),
+            .rx_valid        (port_rx_valid[p]),
+            .rx_data         (port_rx_data[8*p+:8]),
+            .rx_first        (port_rx_first[p]),
+            .rx_end          (port_rx_end[p]),
+            .rx_status       (port_rx_status[5*p+:5]),
+            .tx_valid        (port_tx_valid[p]),
+            .tx_ready        (port_tx_ready[p]),
+            .tx_data         (port_tx_data[8*p+:8]),
+            .tx_first        (port_tx_first[p]),
+            .tx_last         (port_tx_last[p]),
+            .tx_fcs_gen      (port_tx_fcs_gen[p]),
+            .cfg_rx_enable   (cfg_rx_enable[p]),
+            .cfg_tx_enable   (cfg_tx_enable[p]),
+            .cfg_jabber_limit(cfg_jabber_limit),
+            .cfg_rx_timeout  (cfg_rx_timeout),
+            .cfg_tx_stall    (cfg_tx_stall),
+            .cfg_tx_max_bytes(cfg_tx_max_bytes),
+            .cfg_rx_reenable (cfg_rx_reenable[p]),
+            .cfg_tx_reenable (cfg_tx_reenable[p]),
+            .sts_rx_cut      (port_rx_cut[p]),
+            .sts_tx_cut      (port_tx_cut[p]),
+            .sts_rx_in_reset (port_rx_in_reset[p]),
+            .sts_tx_in_reset (port_tx_in_reset[p]),
+            .sts_port_down   (port_down[p]),
+            .mib_valid       (mib_ev_valid[MIB_SRC_PORT+p]),
+            .mib_ready       (mib_ev_ready[MIB_SRC_PORT+p]),
+            .mib_counter     (mib_ev_counter[6*(MIB_SRC_PORT+p)+:6]),
+            .mib_octets      (mib_ev_octets[16*(MIB_SRC_PORT+p)+:16])
+        );
+      end else begin : g_off
+        assign port_rx_valid[p]                    = 1'b0;
+        assign port_rx_data[8*p+:8]                = 8'd0;
+        assign port_rx_first[p]                    = 1'b0;
+        assign port_rx_end[p]                      = 1'b0;
+        assign port_rx_status[5*p+:5]              = 5'd0;
+        assign port_tx_ready[p]                    = 1'b1;
+        assign port_rx_cut[p]                      = 1'b0;
+        assign port_tx_cut[p]                      = 1'b0;
+        assign port_rx_in_reset[p]                 = 1'b0;
+        assign port_tx_in_reset[p]                 = 1'b0;
+        assign port_down[p]                        = 1'b1;
+        assign mib_ev_valid[MIB_SRC_PORT+p]        = 1'b0;
+        assign mib_ev_counter[6*(MIB_SRC_PORT+p)+:6] = 6'd0;
+        assign mib_ev_octets[16*(MIB_SRC_PORT+p)+:16] = 16'd0;
+      end
+      assign mib_ev_port[4*(MIB_SRC_PORT+p)+:4] = p[3:0];
+    end
+  endgenerate
+
+  // Trunk ports
+  genvar t;
+  generate
+    for (t = 0; t < 2; t = t + 1) begin : g_trunk
+      localparam TP = ICN_TRUNK_BASE + t;
+      if (t < NUM_TRUNK) begin : g_on
+        icn_trunk_port #(
+            .PORT(TP)
+        ) u_port (
+            .clk_core       (clk_core),
+            .rst_core_n     (core_rst_n),
+            .init_done      (core_init_done),
+            .gmii_rx_clk    (gmii_rx_clk[t]),
+            .gmii_rxd       (gmii_rxd[8*t+:8]),
+            .gmii_rx_dv     (gmii_rx_dv[t]),
+            .gmii_rx_er     (gmii_rx_er[t]),
+            .gmii_tx_clk    (gmii_tx_clk[t]),
+            .gmii_gtx_clk   (gmii_gtx_clk[t]),
+            .gmii_txd       (gmii_txd[8*t+:8]),
+            .gmii_tx_en     (gmii_tx_en[t]),
+            .gmii_tx_er     (gmii_tx_er[t]),
+            .rst_rx_n       (rst_trunk_rx_n[t]),
+            .rst_tx_n       (rst_trunk_tx_n[t]),
+            .rx_valid       (port_rx_valid[TP]),
+            .rx_data        (port_rx_data[8*TP+:8]),
+            .rx_first       (port_rx_first[TP]),
+            .rx_end         (port_rx_end[TP]),
+            .rx_status      (port_rx_status[5*TP+:5]),
+            .tx_valid       (port_tx_valid[TP]),
+            .tx_ready       (port_tx_ready[TP]),
+            .tx_data        (port_tx_data[8*TP+:8]),
+            .tx_first       (port_tx_first[TP]),
+            .tx_last        (port_tx_last[TP]),
+            .tx_fcs_gen     (port_tx_fcs_gen[TP]),
+            .cfg_rx_enable  (cfg_rx_enable[TP]),
+            .cfg_tx_enable  (cfg_tx_enable[TP]),
+            .sts_rx_in_reset(port_rx_in_reset[TP]),
+            .sts_tx_in_reset(port_tx_in_reset[TP]),
+            .sts_port_down  (port_down[TP]),
+            .mib_valid      (mib_ev_valid[MIB_SRC_PORT+TP]),
+            .mib_ready      (mib_ev_ready[MIB_SRC_PORT+TP]),
+            .mib_counter    (mib_ev_counter[6*(MIB_SRC_PORT+TP)+:6]),
+            .mib_octets     (mib_ev_octets[16*(MIB_SRC_PORT+TP)+:16])
+        );
+      end else begin : g_off
+        assign port_rx_valid[TP]                     = 1'b0;
+        assign port_rx_data[8*TP+:8]                 = 8'd0;
+        assign port_rx_first[TP]                     = 1'b0;
+        assign port_rx_end[TP]                       = 1'b0;
+        assign port_rx_status[5*TP+:5]               = 5'd0;
+        assign port_tx_ready[TP]                     = 1'b1;
+        assign port_rx_in_reset[TP]                  = 1'b0;
+        assign port_tx_in_reset[TP]                  = 1'b0;
+        assign port_down[TP]                         = 1'b1;
+        assign mib_ev_valid[MIB_SRC_PORT+TP]         = 1'b0;
+        assign mib_ev_counter[6*(MIB_SRC_PORT+TP)+:6] = 6'd0;
+        assign mib_ev_octets[16*(MIB_SRC_PORT+TP)+:16] = 16'd0;
+      end
+      // trunks have no receive or transmit guard
+      assign port_rx_cut[TP] = 1'b0;
+      assign port_tx_cut[TP] = 1'b0;
+      assign mib_ev_port[4*(MIB_SRC_PORT+TP)+:4] = TP[3:0];
+    end
+  endgenerate
+
+  // Host port
+  icn_host u_host (
+      .clk         (clk_core),
+      .rst_n       (core_rst_n),
+      .init_done   (core_init_done),
+      .rx_valid    (port_rx_valid[ICN_HOST_PORT]),
+      .rx_data     (port_rx_data[8*ICN_HOST_PORT+:8]),
+      .rx_first    (port_rx_first[ICN_HOST_PORT]),
+      .rx_end      (port_rx_end[ICN_HOST_PORT]),
+      .rx_status   (port_rx_status[5*ICN_HOST_PORT+:5]),
+      .rx_dir_mask (host_rx_dir_mask),
+      .rx_dir_class(host_rx_dir_class),
+      .tx_valid    (port_tx_valid[ICN_HOST_PORT]),
+      .tx_ready    (port_tx_ready[ICN_HOST_PORT]),
+      .tx_data     (port_tx_data[8*ICN_HOST_PORT+:8]),
+      .tx_first    (port_tx_first[ICN_HOST_PORT]),
+      .tx_last     (port_tx_last[ICN_HOST_PORT]),
+      .tx_fcs_gen  (port_tx_fcs_gen[ICN_HOST_PORT]),
+      .tx_inport   (port_tx_inport[4*ICN_HOST_PORT+:4]),
+      .cfg_req     (cfg_req[6]),
+      .cfg_we      (cfg_we),
+      .cfg_addr    (cfg_addr),
+      .cfg_wdata   (cfg_wdata),
+      .cfg_ack     (cfg_ack[6]),
+      .cfg_rdata   (cfg_rdata[6*32+:32]),
+      .cfg_err     (cfg_err[6]),
+      .irq_host_rx (irq_host_rx),
+      .irq_host_tx (irq_host_tx)
+  );
+
+  assign port_rx_cut[ICN_HOST_PORT]      = 1'b0;
+  assign port_tx_cut[ICN_HOST_PORT]      = 1'b0;
+  assign port_rx_in_reset[ICN_HOST_PORT] = 1'b0;
+  assign port_tx_in_reset[ICN_HOST_PORT] = 1'b0;
+  assign port_down[ICN_HOST_PORT]        = 1'b0;
+
+  // Writers, readers and schedulers, one each per present port
+  generate
+    for (p = 0; p < NP; p = p + 1) begin : g_path
+      localparam PRESENT = (p < NUM_SPUR) || ((p >= ICN_TRUNK_BASE) && (p < ICN_TRUNK_BASE + NUM_TRUNK))
+                           || (p == ICN_HOST_PORT);
+      if (PRESENT) begin : g_on
+        wire       exp_sel_valid;
+        wire       exp_sel_ready;
+        wire [2:0] exp_sel_class;
+        wire       pre_sel_valid;
+        wire [2:0] pre_sel_class;
+        wire       reader_busy;
+
+        icn_bqm_writer #(
+            .PORT(p)
+        ) u_writer (
+            .clk           (clk_core),
+            .rst_n         (core_rst_n),
+            .rx_valid      (port_rx_valid[p]),
+            .rx_data       (port_rx_data[8*p+:8]),
+            .rx_first      (port_rx_first[p]),
+            .rx_end        (port_rx_end[p]),
+            .rx_status     (port_rx_status[5*p+:5]),
+            .rx_dir_mask   ((p == ICN_HOST_PORT) ? host_rx_dir_mask : 15'd0),
+            .rx_dir_class  ((p == ICN_HOST_PORT) ? host_rx_dir_class : 3'd0),
+            .buf_req       (wr_buf_req[p]),
+            .buf_addr      (wr_buf_addr[15*p+:15]),
+            .buf_wdata     (wr_buf_wdata[64*p+:64]),
+            .buf_gnt       (wr_buf_gnt[p]),
+            .alloc_req     (alloc_req[p]),
+            .alloc_gnt     (alloc_gnt[p]),
+            .alloc_cell    (alloc_cell),
+            .link_wr_req   (link_wr_req[p]),
+            .link_wr_cell  (link_wr_cell[11*p+:11]),
+            .link_wr_next  (link_wr_next[11*p+:11]),
+            .link_wr_gnt   (link_wr_gnt[p]),
+            .post_valid    (post_valid[p]),
+            .post_ready    (post_ready[p]),
+            .post_cell     (post_cell[11*p+:11]),
+            .post_dir_mask (post_dir_mask[15*p+:15]),
+            .post_dir_class(post_dir_class[3*p+:3]),
+            .done_valid    (hdr_done_valid && (hdr_done_port == p[3:0])),
+            .done_cell     (hdr_done_cell),
+            .ev_valid      (ev_valid[p]),
+            .ev_ready      (ev_ready[p]),
+            .ev_head       (ev_head[11*p+:11]),
+            .ev_tail       (ev_tail[11*p+:11]),
+            .ev_len        (ev_len[11*p+:11]),
+            .ev_cells      (ev_cells[4*p+:4]),
+            .ev_status     (ev_status[5*p+:5]),
+            .ev_sa         (ev_sa[48*p+:48])
+        );
+
+        // Qbv gates, shapers and the preemptable path are not built: every class is open,
+        // unshaped and express
+        icn_sched #(
+            .PORT(p)
+        ) u_sched (
+            .clk           (clk_core),
+            .rst_n         (core_rst_n),
+            .q_nonempty    (q_nonempty[8*p+:8]),
+            .gate_open     (8'hFF),
+            .shaper_ok     (8'hFF),
+            .express_mask  (8'hFF),
+            .preempt_active(1'b0),
+            .hold          (1'b0),
+            .port_up       (!port_down[p]),
+            .exp_sel_valid (exp_sel_valid),
+            .exp_sel_ready (exp_sel_ready),
+            .exp_sel_class (exp_sel_class),
+            .pre_sel_valid (pre_sel_valid),
+            .pre_sel_ready (1'b0),
+            .pre_sel_class (pre_sel_class)
+        );
+
+        icn_bqm_reader #(
+            .PORT(p)
+        ) u_reader (
+            .clk        (clk_core),
+            .rst_n      (core_rst_n),
+            .sel_valid  (exp_sel_valid),
+            .sel_ready  (exp_sel_ready),
+            .sel_class  (exp_sel_class),
+            .deq_valid  (deq_valid[p]),
+            .deq_class  (deq_class[3*p+:3]),
+            .deq_ready  (deq_ready[p]),
+            .deq_rvalid (deq_rvalid[p]),
+            .deq_empty  (deq_empty),
+            .deq_head   (deq_head),
+            .fi_req     (rd_fi_req[p]),
+            .fi_cell    (rd_fi_cell[11*p+:11]),
+            .fi_gnt     (rd_fi_gnt[p]),
+            .fi_rvalid  (rd_fi_rvalid[p]),
+            .fi_hdr     (fi_rd_hdr),
+            .fi_len     (fi_rd_len),
+            .buf_req    (rd_buf_req[p]),
+            .buf_addr   (rd_buf_addr[15*p+:15]),
+            .buf_gnt    (rd_buf_gnt[p]),
+            .buf_rvalid (rd_buf_rvalid[p]),
+            .buf_rdata  (buf_rdata),
+            .link_req   (link_rd_req[p]),
+            .link_cell  (link_rd_cell[11*p+:11]),
+            .link_gnt   (link_rd_gnt[p]),
+            .link_rvalid(link_rd_rvalid[p]),
+            .link_next  (link_rd_next),
+            .rel_valid  (rel_valid[p]),
+            .rel_ready  (rel_ready[p]),
+            .rel_head   (rel_head[11*p+:11]),
+            .tx_valid   (port_tx_valid[p]),
+            .tx_ready   (port_tx_ready[p]),
+            .tx_data    (port_tx_data[8*p+:8]),
+            .tx_first   (port_tx_first[p]),
+            .tx_last    (port_tx_last[p]),
+            .tx_fcs_gen (port_tx_fcs_gen[p]),
+            .tx_inport  (port_tx_inport[4*p+:4]),
+            .busy       (reader_busy)
+        );
+      end else begin : g_off
+        assign wr_buf_req[p]         = 1'b0;
+        assign wr_buf_addr[15*p+:15] = 15'd0;
+        assign wr_buf_wdata[64*p+:64] = 64'd0;
+        assign alloc_req[p]          = 1'b0;
+        assign link_wr_req[p]        = 1'b0;
+        assign link_wr_cell[11*p+:11] = 11'd0;
+        assign link_wr_next[11*p+:11] = 11'd0;
+        assign post_valid[p]         = 1'b0;
+        assign post_cell[11*p+:11]   = 11'd0;
+        assign post_dir_mask[15*p+:15] = 15'd0;
+        assign post_dir_class[3*p+:3] = 3'd0;
+        assign ev_valid[p]           = 1'b0;
+        assign ev_head[11*p+:11]     = 11'd0;
+        assign ev_tail[11*p+:11]     = 11'd0;
+        assign ev_len[11*p+:11]      = 11'd0;
+        assign ev_cells[4*p+:4]      = 4'd0;
+        assign ev_status[5*p+:5]     = 5'd0;
+        assign ev_sa[48*p+:48]       = 48'd0;
+        assign deq_valid[p]          = 1'b0;
+        assign deq_class[3*p+:3]     = 3'd0;
+        assign rd_fi_req[p]          = 1'b0;
+        assign rd_fi_cell[11*p+:11]  = 11'd0;
+        assign rd_buf_req[p]         = 1'b0;
+        assign rd_buf_addr[15*p+:15] = 15'd0;
+        assign link_rd_req[p]        = 1'b0;
+        assign link_rd_cell[11*p+:11] = 11'd0;
+        assign rel_valid[p]          = 1'b0;
+        assign rel_head[11*p+:11]    = 11'd0;
+        assign port_tx_valid[p]      = 1'b0;
+        assign port_tx_data[8*p+:8]  = 8'd0;
+        assign port_tx_first[p]      = 1'b0;
+        assign port_tx_last[p]       = 1'b0;
+        assign port_tx_fcs_gen[p]    = 1'b0;
+        assign port_tx_inport[4*p+:4] = 4'd0;
+      end
+    end
+  endgenerate
+
+  // only the host writer carries a directed mask and class
+  assign host_post_mask  = post_dir_mask[15*ICN_HOST_PORT+:15];
+  assign host_post_class = post_dir_class[3*ICN_HOST_PORT+:3];
+
+  // Buffer and queue manager
+  icn_bqm #(
+      .BUF_CELLS(BUF_CELLS),
+      .NUM_DESC (NUM_DESC)
+  ) u_bqm (
+      .clk           (clk_core),
+      .rst_n         (core_rst_n),
+      .init_done     (bqm_init_done),
+      .wr_buf_req    (wr_buf_req),
+      .wr_buf_addr   (wr_buf_addr),
+      .wr_buf_wdata  (wr_buf_wdata),
+      .wr_buf_gnt    (wr_buf_gnt),
+      .rd_buf_req    (rd_buf_req),
+      .rd_buf_addr   (rd_buf_addr),
+      .rd_buf_gnt    (rd_buf_gnt),
+      .rd_buf_rvalid (rd_buf_rvalid),
+      .hdr_buf_req   (hdr_buf_req),
+      .hdr_buf_addr  (hdr_buf_addr),
+      .hdr_buf_gnt   (hdr_buf_gnt),
+      .hdr_buf_rvalid(hdr_buf_rvalid),
+      .buf_rdata     (buf_rdata),
+      .alloc_req     (alloc_req),
+      .alloc_gnt     (alloc_gnt),
+      .alloc_cell    (alloc_cell),
+      .link_wr_req   (link_wr_req),
+      .link_wr_cell  (link_wr_cell),
+      .link_wr_next  (link_wr_next),
+      .link_wr_gnt   (link_wr_gnt),
+      .link_rd_req   (link_rd_req),
+      .link_rd_cell  (link_rd_cell),
+      .link_rd_gnt   (link_rd_gnt),
+      .link_rd_rvalid(link_rd_rvalid),
+      .link_rd_next  (link_rd_next),
+      .fi_hdr_valid  (fi_hdr_valid),
+      .fi_hdr_ready  (fi_hdr_ready),
+      .fi_hdr_cell   (fi_hdr_cell),
+      .fi_hdr_data   (fi_hdr_data),
+      .fe_fi_req     (fe_fi_req),
+      .fe_fi_cell    (fe_fi_cell),
+      .fe_fi_gnt     (fe_fi_gnt),
+      .fe_fi_rvalid  (fe_fi_rvalid),
+      .rd_fi_req     (rd_fi_req),
+      .rd_fi_cell    (rd_fi_cell),
+      .rd_fi_gnt     (rd_fi_gnt),
+      .rd_fi_rvalid  (rd_fi_rvalid),
+      .fi_rd_hdr     (fi_rd_hdr),
+      .fi_rd_len     (fi_rd_len),
+      .adm_valid     (adm_valid),
+      .adm_ready     (adm_ready),
+      .adm_mask      (adm_mask),
+      .adm_class     (adm_class),
+      .adm_cells     (adm_cells),
+      .adm_rvalid    (adm_rvalid),
+      .adm_accept    (adm_accept),
+      .adm_nodesc    (adm_nodesc),
+      .enq_valid     (enq_valid),
+      .enq_ready     (enq_ready),
+      .enq_head      (enq_head),
+      .enq_tail      (enq_tail),
+      .enq_len       (enq_len),
+      .enq_class     (enq_class),
+      .enq_mask      (enq_mask),
+      .free_valid    (free_valid),
+      .free_ready    (free_ready),
+      .free_head     (free_head),
+      .free_tail     (free_tail),
+      .q_nonempty    (q_nonempty),
+      .deq_valid     (deq_valid),
+      .deq_class     (deq_class),
+      .deq_ready     (deq_ready),
+      .deq_rvalid    (deq_rvalid),
+      .deq_empty     (deq_empty),
+      .deq_head      (deq_head),
+      .rel_valid     (rel_valid),
+      .rel_head      (rel_head),
+      .rel_ready     (rel_ready),
+      .flush_port    (port_down),
+      .cfg_req       (cfg_req[5]),
+      .cfg_we        (cfg_we),
+      .cfg_addr      (cfg_addr),
+      .cfg_wdata     (cfg_wdata),
+      .cfg_ack       (cfg_ack[5]),
+      .cfg_rdata     (cfg_rdata[5*32+:32]),
+      .cfg_err       (cfg_err[5]),
+      .mib_valid     (mib_ev_valid[MIB_SRC_BQM]),
+      .mib_ready     (mib_ev_ready[MIB_SRC_BQM]),
+      .mib_port      (mib_ev_port[4*MIB_SRC_BQM+:4]),
+      .mib_counter   (mib_ev_counter[6*MIB_SRC_BQM+:6]),
+      .mib_octets    (mib_ev_octets[16*MIB_SRC_BQM+:16])
+  );
+
+  // Header pipeline
+  icn_hdr u_hdr (
+      .clk             (clk_core),
+      .rst_n           (core_rst_n),
+      .post_valid      (post_valid),
+      .post_ready      (post_ready),
+      .post_cell       (post_cell),
+      .host_dir_mask   (host_post_mask),
+      .host_dir_class  (host_post_class),
+      .buf_req         (hdr_buf_req),
+      .buf_addr        (hdr_buf_addr),
+      .buf_gnt         (hdr_buf_gnt),
+      .buf_rvalid      (hdr_buf_rvalid),
+      .buf_rdata       (buf_rdata),
+      .vlan_rd_valid   (vlan_rd_valid),
+      .vlan_rd_vid     (vlan_rd_vid),
+      .vlan_rd_rvalid  (vlan_rd_rvalid),
+      .vlan_rd_members (vlan_rd_members),
+      .vlan_rd_untagged(vlan_rd_untagged),
+      .vlan_rd_learn   (vlan_rd_learn),
+      .fdb_lu_valid    (fdb_lu_valid),
+      .fdb_lu_ready    (fdb_lu_ready),
+      .fdb_lu_mac      (fdb_lu_mac),
+      .fdb_lu_vid      (fdb_lu_vid),
+      .fdb_lu_rvalid   (fdb_lu_rvalid),
+      .fdb_lu_hit      (fdb_lu_hit),
+      .fdb_lu_ports    (fdb_lu_ports),
+      .fi_valid        (fi_hdr_valid),
+      .fi_ready        (fi_hdr_ready),
+      .fi_cell         (fi_hdr_cell),
+      .fi_data         (fi_hdr_data),
+      .done_valid      (hdr_done_valid),
+      .done_cell       (hdr_done_cell),
+      .done_port       (hdr_done_port),
+      .cfg_rx_enable   (cfg_rx_enable),
+      .cfg_pvid        (cfg_pvid),
+      .cfg_default_pcp (cfg_default_pcp),
+      .cfg_pcp_map     (cfg_pcp_map)
+  );
+
+  // Forwarding tables
+  icn_fwd #(
+      .FDB_ENTRIES(FDB_ENTRIES)
+  ) u_fwd (
+      .clk             (clk_core),
+      .rst_n           (core_rst_n),
+      .init_done       (fwd_init_done),
+      .vlan_rd_valid   (vlan_rd_valid),
+      .vlan_rd_vid     (vlan_rd_vid),
+      .vlan_rd_rvalid  (vlan_rd_rvalid),
+      .vlan_rd_members (vlan_rd_members),
+      .vlan_rd_untagged(vlan_rd_untagged),
+      .vlan_rd_learn   (vlan_rd_learn),
+      .fdb_lu_valid    (fdb_lu_valid),
+      .fdb_lu_ready    (fdb_lu_ready),
+      .fdb_lu_mac      (fdb_lu_mac),
+      .fdb_lu_vid      (fdb_lu_vid),
+      .fdb_lu_rvalid   (fdb_lu_rvalid),
+      .fdb_lu_hit      (fdb_lu_hit),
+      .fdb_lu_ports    (fdb_lu_ports),
+      .learn_valid     (learn_valid),
+      .learn_ready     (learn_ready),
+      .learn_mac       (learn_mac),
+      .learn_vid       (learn_vid),
+      .learn_port      (learn_port),
+      .cfg_fdb_req     (cfg_req[3]),
+      .cfg_vlan_req    (cfg_req[4]),
+      .cfg_we          (cfg_we),
+      .cfg_addr        (cfg_addr),
+      .cfg_wdata       (cfg_wdata),
+      .cfg_fdb_ack     (cfg_ack[3]),
+      .cfg_fdb_rdata   (cfg_rdata[3*32+:32]),
+      .cfg_fdb_err     (cfg_err[3]),
+      .cfg_vlan_ack    (cfg_ack[4]),
+      .cfg_vlan_rdata  (cfg_rdata[4*32+:32]),
+      .cfg_vlan_err    (cfg_err[4]),
+      .irq_fdb_done    (irq_fdb_done),
+      .irq_learn_full  (irq_learn_full),
+      .mib_valid       (mib_ev_valid[MIB_SRC_FWD]),
+      .mib_ready       (mib_ev_ready[MIB_SRC_FWD]),
+      .mib_port        (mib_ev_port[4*MIB_SRC_FWD+:4]),
+      .mib_counter     (mib_ev_counter[6*MIB_SRC_FWD+:6]),
+      .mib_octets      (mib_ev_octets[16*MIB_SRC_FWD+:16])
+  );
+
+  // Frame-end pipeline
+  icn_fe u_fe (
+      .clk        (clk_core),
+      .rst_n      (core_rst_n),
+      .ev_valid   (ev_valid),
+      .ev_ready   (ev_ready),
+      .ev_head    (ev_head),
+      .ev_tail    (ev_tail),
+      .ev_len     (ev_len),
+      .ev_cells   (ev_cells),
+      .ev_status  (ev_status),
+      .ev_sa      (ev_sa),
+      .fi_req     (fe_fi_req),
+      .fi_cell    (fe_fi_cell),
+      .fi_gnt     (fe_fi_gnt),
+      .fi_rvalid  (fe_fi_rvalid),
+      .fi_hdr     (fi_rd_hdr),
+      .learn_valid(learn_valid),
+      .learn_ready(learn_ready),
+      .learn_mac  (learn_mac),
+      .learn_vid  (learn_vid),
+      .learn_port (learn_port),
+      .adm_valid  (adm_valid),
+      .adm_ready  (adm_ready),
+      .adm_mask   (adm_mask),
+      .adm_class  (adm_class),
+      .adm_cells  (adm_cells),
+      .adm_rvalid (adm_rvalid),
+      .adm_accept (adm_accept),
+      .adm_nodesc (adm_nodesc),
+      .enq_valid  (enq_valid),
+      .enq_ready  (enq_ready),
+      .enq_head   (enq_head),
+      .enq_tail   (enq_tail),
+      .enq_len    (enq_len),
+      .enq_class  (enq_class),
+      .enq_mask   (enq_mask),
+      .free_valid (free_valid),
+      .free_ready (free_ready),
+      .free_head  (free_head),
+      .free_tail  (free_tail),
+      .port_down  (port_down),
+      .mib_valid  (mib_ev_valid[MIB_SRC_FE]),
+      .mib_ready  (mib_ev_ready[MIB_SRC_FE]),
+      .mib_port   (mib_ev_port[4*MIB_SRC_FE+:4]),
+      .mib_counter(mib_ev_counter[6*MIB_SRC_FE+:6]),
+      .mib_octets (mib_ev_octets[16*MIB_SRC_FE+:16])
+  );
+
+  // Counters
+  icn_mib #(
+      .NUM_SRC(MIB_NUM_SRC)
+  ) u_mib (
+      .clk       (clk_core),
+      .rst_n     (core_rst_n),
+      .init_done (mib_init_done),
+      .ev_valid  (mib_ev_valid),
+      .ev_ready  (mib_ev_ready),
+      .ev_port   (mib_ev_port),
+      .ev_counter(mib_ev_counter),
+      .ev_octets (mib_ev_octets),
+      .cfg_req   (cfg_req[2]),
+      .cfg_we    (cfg_we),
+      .cfg_addr  (cfg_addr),
+      .cfg_wdata (cfg_wdata),
+      .cfg_ack   (cfg_ack[2]),
+      .cfg_rdata (cfg_rdata[2*32+:32]),
+      .cfg_err   (cfg_err[2])
+  );
+
+  // PTP clock
+  icn_time u_time (
+      .clk           (clk_core),
+      .rst_n         (core_rst_n),
+      .ptp_pps       (ptp_pps),
+      .ptp_time_sec  (ptp_time_sec),
+      .ptp_time_ns   (ptp_time_ns),
+      .ptp_time_valid(ptp_time_valid),
+      .time_step     (time_step),
+      .cfg_req       (cfg_req[7]),
+      .cfg_we        (cfg_we),
+      .cfg_addr      (cfg_addr),
+      .cfg_wdata     (cfg_wdata),
+      .cfg_ack       (cfg_ack[7]),
+      .cfg_rdata     (cfg_rdata[7*32+:32]),
+      .cfg_err       (cfg_err[7]),
+      .irq_pps       (irq_pps)
+  );
+
+  // Register file and APB slave
+  icn_regs #(
+      .REGION_PRESENT(16'h00FF)
+  ) u_regs (
+      .clk             (clk_core),
+      .rst_n           (core_rst_n),
+      .init_done       (core_init_done),
+      .apb_psel        (apb_psel),
+      .apb_penable     (apb_penable),
+      .apb_pwrite      (apb_pwrite),
+      .apb_paddr       (apb_paddr),
+      .apb_pwdata      (apb_pwdata),
+      .apb_pstrb       (apb_pstrb),
+      .apb_prdata      (apb_prdata),
+      .apb_pready      (apb_pready),
+      .apb_pslverr     (apb_pslverr),
+      .irq             (irq),
+      .cfg_req         (cfg_req),
+      .cfg_we          (cfg_we),
+      .cfg_addr        (cfg_addr),
+      .cfg_wdata       (cfg_wdata),
+      .cfg_ack         (cfg_ack),
+      .cfg_rdata       (cfg_rdata),
+      .cfg_err         (cfg_err),
+      .cfg_rx_enable   (cfg_rx_enable),
+      .cfg_tx_enable   (cfg_tx_enable),
+      .cfg_pvid        (cfg_pvid),
+      .cfg_default_pcp (cfg_default_pcp),
+      .cfg_pcp_map     (cfg_pcp_map),
+      .cfg_rx_reenable (cfg_rx_reenable),
+      .cfg_tx_reenable (cfg_tx_reenable),
+      .cfg_jabber_limit(cfg_jabber_limit),
+      .cfg_rx_timeout  (cfg_rx_timeout),
+      .cfg_tx_stall    (cfg_tx_stall),
+      .cfg_tx_max_bytes(cfg_tx_max_bytes),
+      .sts_rx_cut      (port_rx_cut),
+      .sts_tx_cut      (port_tx_cut),
+      .sts_rx_in_reset (port_rx_in_reset),
+      .sts_tx_in_reset (port_tx_in_reset),
+      .irq_fdb_done    (irq_fdb_done),
+      .irq_learn_full  (irq_learn_full),
+      .irq_host_rx     (irq_host_rx),
+      .irq_host_tx     (irq_host_tx),
+      .irq_pps         (irq_pps)
+  );
+
+  // regions 0 and 1 are served inside the register file, 8 to 15 are not mapped
+  assign cfg_ack[1:0]      = 2'b00;
+  assign cfg_rdata[0+:64]  = 64'd0;
+  assign cfg_err[1:0]      = 2'b00;
+  assign cfg_ack[15:8]     = 8'd0;
+  assign cfg_rdata[8*32+:256] = 256'd0;
+  assign cfg_err[15:8]     = 8'd0;
+
+endmodule
