@@ -11,7 +11,9 @@ rtl/mac/icn_spur_port.v
 rtl/mac/icn_trunk_port.v
 rtl/bqm/icn_bqm.v
 rtl/bqm/icn_bqm_writer.v
+rtl/egress/icn_egress_editor.v
 rtl/egress/icn_bqm_reader.v
+rtl/egress/icn_sched_pick.v
 rtl/egress/icn_sched.v
 rtl/hdr/icn_hdr.v
 rtl/hdr/icn_fwd.v
@@ -20,4 +22,7 @@ rtl/sw/icn_regs.v
 rtl/sw/icn_mib.v
 rtl/sw/icn_host.v
 rtl/sw/icn_time.v
+rtl/hdr/icn_fwd_vlan.v
+rtl/hdr/icn_fwd_regs.v
+rtl/hdr/icn_fwd_fdb.v
 rtl/top/icn_switch.v

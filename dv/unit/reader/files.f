@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/common/icn_sync_fifo.v
+rtl/egress/icn_egress_editor.v
+rtl/egress/icn_bqm_reader.v
+dv/sva/icn_bqm_reader_sva.sv
+dv/unit/reader/reader_harness.sv
+dv/unit/reader/tb_reader.sv
