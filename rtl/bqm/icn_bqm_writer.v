@@ -213,7 +213,11 @@ module icn_bqm_writer #(
   wire wr_frame_end = wr_in_end_q && wr_active_q;
   wire wr_done_hit = done_valid && wr_active_q && wr_has_cell_q && (done_cell == wr_head_q);
   wire wr_first_done = wr_in_valid_q && !wr_in_first_q && (wr_idx == HDR_LAST_BYTE);
-  wire wr_post_push = wr_has_cell_q && !wr_posted_q && (wr_first_done || wr_frame_end);
+  // A frame that ends short and already failed is never posted, so its event needs no done and
+  // a burst of runts cannot fill the event slots.
+  wire wr_end_failed = (wr_in_status_q != ICN_RSN_OK) || wr_stopped_q;
+  wire wr_post_push = wr_has_cell_q && !wr_posted_q &&
+                      (wr_first_done || (wr_frame_end && !wr_end_failed));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -373,7 +377,8 @@ module icn_bqm_writer #(
       if (wr_slot_push) begin
         wr_slot_valid_q[wr_slot_wptr_q] <= 1'b1;
         // a frame without a cell was never posted, so no done will come for it
-        wr_slot_done_q[wr_slot_wptr_q] <= wr_done_q || wr_done_hit || !wr_has_cell_q;
+        wr_slot_done_q[wr_slot_wptr_q] <= wr_done_q || wr_done_hit || !wr_has_cell_q ||
+                                          (!wr_posted_q && wr_end_failed);
         wr_slot_link_q[wr_slot_wptr_q] <= wr_link_pend_q && !link_wr_gnt;
         wr_slot_wait_q[wr_slot_wptr_q] <= wr_stage_count_d;
         wr_slot_wptr_q <= !wr_slot_wptr_q;

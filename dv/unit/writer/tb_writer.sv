@@ -285,9 +285,13 @@ module tb_writer;
         if (ev_sa != sa) fail($sformatf("frame %0d: SA %h, expected %h", fid, ev_sa, sa));
       end
       if (ev_cells != 0) begin
-        if (!frames[fid].posted || ev_head != frames[fid].head[10:0])
-          fail($sformatf("frame %0d: event head does not match the post", fid));
-        if (!frames[fid].done_sent) fail($sformatf("frame %0d: event before done", fid));
+        if (frames[fid].len >= 64 || frames[fid].exp_status == RSN_OK) begin
+          if (!frames[fid].posted || ev_head != frames[fid].head[10:0])
+            fail($sformatf("frame %0d: event head does not match the post", fid));
+          if (!frames[fid].done_sent) fail($sformatf("frame %0d: event before done", fid));
+        end else if (frames[fid].posted) begin
+          fail($sformatf("frame %0d: short failed frame was posted", fid));
+        end
         cur = ev_head;
         for (int k = 0; k < ev_cells; k++) begin
           if (seen.exists(cur) || !owned.exists(cur))
@@ -444,7 +448,8 @@ module tb_writer;
       else if (frames[fid].exp_cells < (frames[fid].len + 127) / 128) nobuf_mid++;
 
       ev_order.push_back(fid);
-      if (frames[fid].exp_cells > 0) begin
+      // a short frame that already failed is not posted
+      if (frames[fid].exp_cells > 0 && (frames[fid].len >= 64 || frames[fid].exp_status == RSN_OK)) begin
         post_order.push_back(fid);
         posts_expected++;
       end
