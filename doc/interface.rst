@@ -114,8 +114,11 @@ Reason              Condition
 ``RX_DISABLED``     receive is disabled or cut off for the port
 ==================  =====================================================================
 
-The first matching row of this order wins: ``RX_RESET``, ``JABBER``, ``RX_TIMEOUT``,
-``RX_ERROR``, ``OVERSIZE``, ``RUNT``, ``FCS``.
+The first matching row of this order wins: ``RX_DISABLED``, ``RX_RESET``, ``JABBER``,
+``RX_TIMEOUT``, ``RX_ERROR``, ``OVERSIZE``, ``RUNT``, ``FCS``. ``RX_DISABLED`` is decided when the
+frame starts, so a frame that starts while receive is disabled or cut off is counted that way
+whatever its content. A frame that passes all of these but finds no free cell is dropped as
+``NO_BUFFER``, and its forwarding is not looked at.
 
 Forwarding
 ----------
@@ -137,15 +140,17 @@ The destination mask is decided as follows:
 #. The ingress port is removed from the mask. A frame with an empty mask is dropped with
    ``NO_DEST``.
 
-After the reset walk VID 1 has members 0 to 13, all untagged, with learning on, every other VID
+After the reset walk VID 1 has members 0 to 13 (mask 3FFF in every configuration), all untagged, with learning on, every other VID
 has no members, and every port has PVID 1 and default PCP 0. The host port is not a member of
 VID 1, so it only receives trapped frames until software adds it.
 
 Learning
 ~~~~~~~~
 
-A frame that passes every check up to forwarding (good FCS, legal length, VLAN member) and whose
-SA is unicast teaches the FDB its SA, VID and ingress port, if the VID's learn enable is set.
+A frame that passes every check up to forwarding (good FCS, legal length, stored whole, VLAN
+member) and whose SA is unicast teaches the FDB its SA, VID and ingress port, if the VID's learn
+enable is set. Trapped frames are learned like any other. Frames injected by the host are not
+learned.
 Learning happens after the frame has ended, so a damaged frame never changes the FDB. The SA is
 learned even when the frame is later refused by admission.
 
@@ -160,7 +165,8 @@ first of these that applies:
 
 A lookup hit on a dynamic entry does not refresh its age. Only a learn does.
 
-Aging runs one pass over all buckets every ``AGE_TIME`` microseconds. A pass decrements the age of
+Aging runs one pass over all buckets every ``AGE_TIME`` microseconds, counted from the end of
+the reset walk and restarted by every write of ``AGE_TIME``. A pass decrements the age of
 each dynamic entry whose age is not 0 and removes each whose age is already 0. A dynamic entry
 that is not refreshed is therefore removed between 3 and 4 periods after its last learn. An
 ``AGE_TIME`` of 0 stops aging.
@@ -172,13 +178,18 @@ A frame sent on port ``e`` leaves untagged when ``e`` is in its VLAN's untagged 
 otherwise tagged with TPID 8100, its PCP, its DEI and its VID. A trapped frame and a frame
 injected by the host are sent exactly as they were received or written. A frame that leaves in
 the form it came is sent with its original FCS. Any other frame gets a new FCS, and a frame that
-becomes shorter than 64 bytes by losing its tag is padded with zero bytes to 64.
+becomes shorter than 64 bytes by losing its tag is padded with zero bytes to 64. An inserted tag
+has DEI 0 and the frame's PCP. An untagged frame of more than 1,518 bytes that gains a tag is
+sent 4 bytes longer, up to 1,526 bytes.
 
 Queues and admission
 --------------------
 
 Each port has eight queues, one per traffic class, and sends strictly by class, class 7 first.
 Frames of one class on one port leave in the order they were enqueued.
+
+A frame sent to an idle port starts on the wire within 2 us of its last byte on the ingress
+wire. This is the express latency target, and ``make test`` measures it from a trunk to a spur.
 
 Each copy of a frame, one per destination port, is admitted to its queue when all of these hold
 at the moment the frame-end pipeline takes it:
@@ -194,11 +205,30 @@ A copy refused by rule 4 is counted as ``NO_DESC`` at its egress port, any other
 A frame whose ingress writer finds no free cell is dropped as ``NO_BUFFER``. A frame takes
 ``ceil(length / 128)`` cells, where the length includes the FCS.
 
+Scheduled traffic
+-----------------
+
+The Qbv gate engine is not built yet. Until it is, every gate is open. The rules it will follow
+are fixed now, because tests and the reference model depend on them:
+
+#. A class whose gate closes through a SetGateStates entry starts a frame only if the frame ends
+   on the wire by the close. Where the closing entry is SetAndHoldMAC and preemption is active,
+   hold is asserted early enough for a 123-byte fragment to finish before the close, and no
+   fragment is started or resumed that cannot finish by then.
+#. A new gate list starts exactly at its base time. The old list runs its last whole cycle
+   before that time and then keeps its final gate states until the base time. A base time that
+   is not in the future when the change is requested is refused and flagged.
+#. Every set of the PTP time and every offset added to it resets each gate engine: its pending
+   event is dropped, hold is released, every gate opens, and the list waits for a new base time
+   from software.
+
 Drop reasons
 ------------
 
 Every frame that enters and does not leave on every port of its mask is counted under exactly
-one reason per missing copy. Reasons of the whole frame are counted at the ingress port, reasons
+one reason per missing copy. A copy whose egress port is down or not present when the frame is
+enqueued, a copy flushed from its queue, and a copy abandoned in mid-transmission by a transmit
+cut-off, reset or disable are all counted as ``PORT_DOWN`` at the egress port. Reasons of the whole frame are counted at the ingress port, reasons
 of one copy at the egress port.
 
 ==============  ====  ===========  ===========================================================
@@ -232,9 +262,10 @@ Port guards
 
 The guards protect each spur. Trunks have none.
 
-The jabber guard counts the bytes of each receive burst (``rx_dv`` high). When the count passes
-``JABBER_LIMIT``, the frame is discarded as ``JABBER``, receive is cut off, ``RX_CUTOFF`` is
-counted and the ``RX_CUTOFF`` interrupt status is set. While cut off the port receives nothing,
+The jabber guard counts the byte times of each receive burst (``rx_dv`` high), preamble and SFD
+included. When the count passes ``JABBER_LIMIT`` (is greater than it), the frame is discarded as ``JABBER``, receive is cut off, ``RX_CUTOFF`` is
+counted and the ``RX_CUTOFF`` interrupt status is set. A re-enable written while the guard has
+not cut the port off is ignored and not counted, and the same holds for transmit. While cut off the port receives nothing,
 and each frame that arrives is counted as ``RX_DISABLED``. Writing 1 to ``PORT_REENABLE`` bit 0
 restores receive from the next frame start and counts ``RX_REENABLE``. A re-enable while
 ``rx_dv`` is still high waits for it to fall.
@@ -242,6 +273,9 @@ restores receive from the next frame start and counts ``RX_REENABLE``. A re-enab
 The receive timeout ends a frame when no nibble arrives for ``RX_TIMEOUT`` core cycles in
 mid-frame, which happens when the PHY's clock or data stops. The frame is discarded as
 ``RX_TIMEOUT``. Receive is not cut off.
+
+Trunks have no receive timeout: a trunk frame whose clock stops simply resumes or is ended by
+its receive reset.
 
 The transmit watchdog cuts transmit off when the transmit FIFO holds data that is not taken for
 ``TX_STALL`` core cycles, or one transmission runs past ``TX_MAX_BYTES`` bytes. The frame in
@@ -282,8 +316,11 @@ Host port
 Software sends a frame by writing ``HOST_TX_CTRL`` with the destination mask, class and length
 in bytes without FCS (60 to 1,518), then ``ceil(length / 4)`` words to ``HOST_TX_DATA``, byte 0
 of the frame in bits 7:0. After the last word the host port appends the FCS and injects the
-frame. It goes to exactly the ports of its mask, is admitted like any other frame, and is never
-edited. ``HOST_TX_STATUS`` bit 0 is set while a frame is being written or injected. Writing
+frame. It goes to exactly the ports of its mask, except port 14 itself, is admitted like any
+other frame, and is never edited. A copy for a port that is not present is counted as
+``PORT_DOWN``. Injected frames count as received frames of port 14. A ``HOST_TX_CTRL`` length
+outside 60 to 1,518 returns ``pslverr`` and starts nothing. The host port has no transmit
+counters, and software counts the frames it extracts. ``HOST_TX_STATUS`` bit 0 is set while a frame is being written or injected. Writing
 ``HOST_TX_CTRL`` while it is set, or more data words than the length needs, returns
 ``pslverr``.
 
@@ -308,7 +345,10 @@ Register map
 
 The APB address is a byte address. Bits 15:12 select a region, and bits 11:0 the register in it.
 Every register is 32 bits wide. A write with ``pstrb`` other than 1111, an access to an unmapped
-address and a write to a read-only register complete with ``pslverr`` and change nothing. Reset
+address and a write to a read-only register complete with ``pslverr`` and change nothing. A read
+of a write-only register returns 0 without error. Bits not named in a table read as 0 and
+ignore writes, so ``JABBER_LIMIT``, ``RX_TIMEOUT``, ``TX_STALL`` and ``TX_MAX_BYTES`` are 16
+bits wide, and the buffer limits 12 bits. Reset
 values are given in hexadecimal. Table accesses add wait states.
 
 Global (0x0000)
@@ -418,7 +458,9 @@ READ       4     load the entry at the index into the registers, valid or not
 FLUSH      5     remove every dynamic entry whose mask shares a port with ``FDB_PORTS``
 =========  ====  ===========================================================================
 
-A command that is written while busy is set returns ``pslverr``. When it finishes, busy clears
+WRITE sets found when it replaced an entry of the same key, and bucket full when it failed.
+DELETE sets found when the entry existed. LOOKUP and READ set found on a valid entry. FLUSH
+clears both. A command that is written while busy is set returns ``pslverr``. When it finishes, busy clears
 and ``FDB_DONE`` is set. A command and learns reach the FDB through one engine, so they take
 effect in the order the engine accepts them, and which comes first for a learn and a command of
 the same cycle is free. A static entry written by software is never changed by learning or

@@ -125,8 +125,10 @@ Ingress writer
 The writer holds one prefetched free cell at all times, so a frame's first byte and every cell
 boundary never wait for the allocator. It packs bytes into words and writes each full word, and
 the last partial word, through its buffer port, keeping two words of staging so that a trunk's
-byte rate never overruns it. When the first 64 bytes are written, or the frame ends sooner, it
-posts the head cell to the header pipeline on ``post_*``.
+byte rate never overruns it. When the first 64 bytes are written, or a good frame ends sooner,
+it posts the head cell to the header pipeline on ``post_*``. A frame that ends short with a bad
+status is never posted, because nothing will forward it, so its event needs no header and a run
+of runts cannot fill the event slots.
 
 When the frame ends, the writer builds its end event: head and tail cell, byte count including
 FCS, cell count and status. It also keeps the source address, bytes 6 to 11, for learning. It

@@ -48,7 +48,6 @@ localparam [11:0] ICN_REG_FDB_PORTS     = 12'h008;
 localparam [11:0] ICN_REG_FDB_CMD       = 12'h00C;
 localparam [11:0] ICN_REG_FDB_STATUS    = 12'h010;
 localparam [11:0] ICN_REG_FDB_AGE_TIME  = 12'h014;
-localparam [11:0] ICN_REG_FDB_COUNT     = 12'h018;
 localparam [3:0]  ICN_FDB_OP_LOOKUP     = 4'd1;
 localparam [3:0]  ICN_FDB_OP_WRITE      = 4'd2;
 localparam [3:0]  ICN_FDB_OP_DELETE     = 4'd3;
