@@ -1,0 +1,780 @@
+/* Self-test of the reference model against hand-worked cases */
+
+#include "icn_model.h"
+
+#include <stdio.h>
+#include <string.h>
+#include <zlib.h>
+
+#define US 1000000LL
+#define SPUR_BYTE 800000LL
+#define TRUNK_BYTE 8000LL
+
+static int passed, failed;
+
+#define CHECK(cond, what)                                                                    \
+    do {                                                                                     \
+        if (cond) {                                                                          \
+            passed++;                                                                        \
+        } else {                                                                             \
+            failed++;                                                                        \
+            printf("FAIL %s:%d: %s (%s)\n", __func__, __LINE__, what, icn_model_last_error()); \
+        }                                                                                    \
+    } while (0)
+
+/* Register addresses */
+#define PORT_CTRL(p)     (0x1000 + 0x40 * (p))
+#define PORT_VLAN(p)     (0x1004 + 0x40 * (p))
+#define FDB_MAC_LO       0x3000
+#define FDB_MAC_HI       0x3004
+#define FDB_PORTS        0x3008
+#define FDB_CMD          0x300c
+#define FDB_STATUS       0x3010
+#define FDB_AGE_TIME     0x3014
+#define VLAN_VID         0x4000
+#define VLAN_MEMBERS     0x4004
+#define VLAN_UNTAGGED    0x4008
+#define VLAN_CMD         0x400c
+#define CLASS_LIMIT(c)   (0x5020 + 4 * (c))
+#define HOST_TX_CTRL     0x6000
+#define HOST_TX_DATA     0x6004
+
+/* Counter words */
+#define RX_FRAMES   0
+#define RX_OCTETS   1
+#define TX_FRAMES   3
+#define TX_UNDERRUN 6
+#define LEARN_FULL  11
+#define DROP(r)     (32 + (r))
+#define FCS         1
+#define RUNT        2
+#define OVERSIZE    3
+#define RX_ERROR    4
+#define VLAN_INGRESS 9
+#define NO_DEST     10
+#define NO_BUFFER   11
+#define ADMISSION   12
+#define NO_DESC     13
+#define PORT_DOWN   20
+#define RX_DISABLED 21
+
+static const unsigned char BCAST[6] = { 0xff, 0xff, 0xff, 0xff, 0xff, 0xff };
+static const unsigned char MAC_A[6] = { 0x02, 0x00, 0x00, 0x00, 0x00, 0xa1 };
+static const unsigned char MAC_B[6] = { 0x02, 0x00, 0x00, 0x00, 0x00, 0xb2 };
+static const unsigned char MAC_C[6] = { 0x02, 0x00, 0x00, 0x00, 0x00, 0xc3 };
+static const unsigned char LLDP[6] = { 0x01, 0x80, 0xc2, 0x00, 0x00, 0x0e };
+
+static long long now;
+
+static void fcs(unsigned char *f, int len)
+{
+    unsigned c = (unsigned)crc32(0L, f, (uInt)(len - 4));
+
+    f[len - 4] = c & 0xff;
+    f[len - 3] = (c >> 8) & 0xff;
+    f[len - 2] = (c >> 16) & 0xff;
+    f[len - 1] = c >> 24;
+}
+
+/* Untagged frame of len bytes with a counting payload */
+static int frame(unsigned char *f, const unsigned char *da, const unsigned char *sa, int len,
+                 int seed)
+{
+    int i;
+
+    memcpy(f, da, 6);
+    memcpy(f + 6, sa, 6);
+    f[12] = 0x08;
+    f[13] = 0x00;
+    for (i = 14; i < len - 4; i++)
+        f[i] = (unsigned char)(seed + i);
+    fcs(f, len);
+    return len;
+}
+
+/* Tagged frame of len bytes */
+static int tagged(unsigned char *f, const unsigned char *da, const unsigned char *sa, int pcp,
+                  int vid, int len, int seed)
+{
+    int i;
+
+    memcpy(f, da, 6);
+    memcpy(f + 6, sa, 6);
+    f[12] = 0x81;
+    f[13] = 0x00;
+    f[14] = (unsigned char)((pcp << 5) | (vid >> 8));
+    f[15] = (unsigned char)(vid & 0xff);
+    f[16] = 0x08;
+    f[17] = 0x00;
+    for (i = 18; i < len - 4; i++)
+        f[i] = (unsigned char)(seed + i);
+    fcs(f, len);
+    return len;
+}
+
+static long long byte_ps(int port)
+{
+    return port < 12 ? SPUR_BYTE : TRUNK_BYTE;
+}
+
+/* Frame on the line from now; returns its t_end and moves now past the gap */
+static long long rx(int port, const unsigned char *f, int len, int flags)
+{
+    long long t0 = now, t1 = now + (8 + len) * byte_ps(port);
+
+    icn_model_rx(port, f, len, flags, t0, t1);
+    now = t1 + 12 * byte_ps(port);
+    return t1;
+}
+
+static int wr(int addr, unsigned data)
+{
+    now += 100000;
+    return icn_model_reg_write(addr, (int)data, 0xf, 0, now);
+}
+
+static void vlan(int vid, unsigned members, unsigned untagged, int learn)
+{
+    wr(VLAN_VID, vid);
+    wr(VLAN_MEMBERS, members | (learn ? 0x80000000u : 0));
+    wr(VLAN_UNTAGGED, untagged);
+    wr(VLAN_CMD, 2);
+}
+
+static long long line_free[15];
+
+static void start(int num_spur, int num_trunk)
+{
+    icn_model_init(num_spur, num_trunk);
+    memset(line_free, 0, sizeof(line_free));
+    now = 10 * US;
+}
+
+static int tx(int port, const unsigned char *f, int len, long long t_start)
+{
+    if (t_start > now)
+        now = t_start;
+    line_free[port] = t_start + (8 + len) * byte_ps(port);
+    return icn_model_tx(port, f, len, 0, t_start);
+}
+
+/* Copy sent 0.5 us after it is ready, or 12 byte times after the line's last frame */
+static int out(int port, const unsigned char *f, int len, long long t_ready)
+{
+    long long t = t_ready + 500000;
+
+    if (line_free[port] + 12 * byte_ps(port) > t)
+        t = line_free[port] + 12 * byte_ps(port);
+    return tx(port, f, len, t);
+}
+
+/* Flooding on VID 1 after reset, and the layout configuration */
+static void test_flood(void)
+{
+    unsigned char f[64];
+    long long t;
+    int p, pend;
+
+    start(12, 2);
+    frame(f, BCAST, MAC_A, 64, 1);
+    t = rx(3, f, 64, 0);
+    CHECK(icn_model_pending(-1) == 13, "broadcast from 3 floods to 0..13 less 3");
+    CHECK(icn_model_pending(14) == 0, "host is not a member of VID 1");
+    for (p = 0; p < 14; p++) {
+        if (p == 3)
+            continue;
+        CHECK(tx(p, f, 64, t + US) == 0, "flooded copy unchanged");
+    }
+    CHECK(icn_model_counter(3, RX_FRAMES, 1) == 0, "RX_FRAMES 1");
+    CHECK(icn_model_counter(3, RX_OCTETS, 64) == 0, "RX_OCTETS 64");
+    CHECK(icn_model_counter(0, TX_FRAMES, 1) == 0, "TX_FRAMES 1");
+    CHECK(icn_model_counter(3, TX_FRAMES, 1) != 0, "TX_FRAMES of ingress port is 0");
+    CHECK(icn_model_report("") == 1, "one error, from the wrong counter");
+
+    start(4, 1);
+    frame(f, BCAST, MAC_A, 64, 2);
+    rx(1, f, 64, 0);
+    pend = icn_model_pending(-1);
+    CHECK(pend == 4, "layout configuration floods to 0, 2, 3 and 12");
+    CHECK(icn_model_pending(12) == 1 && icn_model_pending(13) == 0 && icn_model_pending(5) == 0,
+          "absent ports get nothing");
+}
+
+/* Tag insertion, removal, VID rewrite and pad */
+static void test_vlan_edit(void)
+{
+    unsigned char in[128], exp[128];
+    long long t;
+    int i, n;
+
+    start(12, 2);
+    vlan(10, (1 << 0) | (1 << 1) | (1 << 12), 1 << 0, 1);
+    wr(PORT_VLAN(0), 10 | (5 << 12));
+
+    /* Untagged in on 0: tagged out on 1 and 12 with PCP 5, VID 10, 68 bytes */
+    frame(in, BCAST, MAC_A, 64, 3);
+    t = rx(0, in, 64, 0);
+    memcpy(exp, in, 12);
+    exp[12] = 0x81;
+    exp[13] = 0x00;
+    exp[14] = 0xa0;
+    exp[15] = 0x0a;
+    memcpy(exp + 16, in + 12, 48);
+    fcs(exp, 68);
+    CHECK(tx(1, exp, 68, t + US) == 0, "tag inserted, new FCS");
+    CHECK(tx(12, in, 64, t + US) != 0, "untagged copy on a tagged port is wrong");
+    CHECK(tx(12, exp, 68, t + US) == 0, "tag inserted on trunk");
+
+    /* Tagged VID 10 PCP 3 in on 1: out on 0 untagged and padded, on 12 as it came */
+    tagged(in, BCAST, MAC_B, 3, 10, 64, 4);
+    t = rx(1, in, 64, 0);
+    memcpy(exp, in, 12);
+    memcpy(exp + 12, in + 16, 44);
+    for (i = 56; i < 60; i++)
+        exp[i] = 0;
+    fcs(exp, 64);
+    CHECK(tx(0, exp, 64, t + US) == 0, "tag removed, zero pad to 64, new FCS");
+    CHECK(tx(12, in, 64, t + US) == 0, "tagged copy keeps the original bytes");
+
+    /* Priority tag PCP 6 in on 0: VID rewritten to PVID 10, class 6 */
+    tagged(in, BCAST, MAC_A, 6, 0, 100, 5);
+    t = rx(0, in, 100, 0);
+    memcpy(exp, in, 100);
+    exp[14] = 0xc0;
+    exp[15] = 0x0a;
+    fcs(exp, 100);
+    CHECK(tx(1, exp, 100, t + US) == 0, "priority tag gets the PVID");
+    CHECK(tx(12, in, 100, t + US) != 0, "priority tag must not pass unchanged");
+    CHECK(tx(12, exp, 100, t + US) == 0, "priority tag gets the PVID on trunk");
+
+    /* Tagged 128 bytes to an untagged port: 124 without pad */
+    n = tagged(in, BCAST, MAC_B, 0, 10, 128, 6);
+    t = rx(12, in, n, 0);
+    memcpy(exp, in, 12);
+    memcpy(exp + 12, in + 16, n - 20);
+    fcs(exp, n - 4);
+    CHECK(out(0, exp, n - 4, t) == 0, "long frame untagged without pad");
+    CHECK(out(1, in, n, t) == 0, "same form on port 1");
+    CHECK(icn_model_pending(-1) == 0, "all delivered");
+    CHECK(icn_model_report("") == 2, "two planted errors");
+}
+
+/* Link-local destinations go to the host only, unchanged */
+static void test_trap(void)
+{
+    unsigned char f[80];
+    int n;
+
+    start(12, 2);
+    vlan(1, 0x3fff, 0x3fff & ~(1 << 13), 1);
+    n = tagged(f, LLDP, MAC_A, 7, 1, 80, 7);
+    rx(2, f, n, 0);
+    CHECK(icn_model_pending(-1) == 1 && icn_model_pending(14) == 1, "trap to host only");
+    CHECK(icn_model_host_rx(f, n, 3, now) != 0, "wrong ingress port reported");
+    CHECK(icn_model_report("") == 1, "one error");
+
+    start(12, 2);
+    n = tagged(f, LLDP, MAC_A, 7, 1, 80, 7);
+    rx(2, f, n, 0);
+    CHECK(icn_model_host_rx(f, n, 2, now) == 0, "trapped frame unchanged at host");
+    CHECK(icn_model_report("") == 0, "clean");
+}
+
+/* Learn, then unicast; the race inside the window accepts both */
+static void test_learn(void)
+{
+    unsigned char a[64], b[64];
+    long long t;
+    int p;
+
+    start(12, 2);
+    frame(a, BCAST, MAC_A, 64, 8);
+    t = rx(5, a, 64, 0);
+    for (p = 0; p < 14; p++)
+        if (p != 5)
+            tx(p, a, 64, t + US);
+
+    now += 100 * US;
+    frame(b, MAC_A, MAC_B, 64, 9);
+    t = rx(7, b, 64, 0);
+    CHECK(icn_model_pending(-1) == 1 && icn_model_pending(5) == 1, "unicast to the learned port");
+    CHECK(tx(5, b, 64, t + US) == 0, "unicast copy");
+
+    /* C's learn ends 1 us after B's lookup, so B may flood or go to port 9 */
+    start(12, 2);
+    frame(b, MAC_C, MAC_B, 64, 10);
+    frame(a, BCAST, MAC_C, 64, 11);
+    t = now + 72 * SPUR_BYTE;
+    icn_model_rx(7, b, 64, 0, now - US, t - US);
+    icn_model_rx(9, a, 64, 0, now, t);
+    CHECK(icn_model_pending(9) == 1, "B to 9 is required, whether flooded or unicast");
+    CHECK(icn_model_pending(3) == 1, "only the broadcast from 9 is required at 3");
+    CHECK(icn_model_pending(-1) == 13 + 1, "B's other flood copies are optional");
+    CHECK(tx(9, b, 64, t) == 0, "B at 9");
+    for (p = 0; p < 14; p++)
+        if (p != 9)
+            CHECK(tx(p, a, 64, t + US) == 0, "broadcast from 9");
+    CHECK(icn_model_report("") == 0, "no errors, and no counters needed for optional copies");
+}
+
+/* Five keys of one bucket: the fifth learn is dropped and counted */
+static void test_full_bucket(void)
+{
+    /*
+     * With VID 1, 02:00:00:00:00:29 XORs 0x029 (slice 0), 0x020 (slice 4, MAC bit 41) and 0x008
+     * (slice 5, VID bit 0 at key bit 48) into bucket 1. The others move one bit into slices
+     * 1 to 4 and drop bit 0 of slice 0, so they land in bucket 1 as well.
+     */
+    static const unsigned char mac[5][6] = {
+        { 0x02, 0x00, 0x00, 0x00, 0x00, 0x29 },
+        { 0x02, 0x00, 0x00, 0x00, 0x02, 0x28 },
+        { 0x02, 0x00, 0x00, 0x04, 0x00, 0x28 },
+        { 0x02, 0x00, 0x08, 0x00, 0x00, 0x28 },
+        { 0x02, 0x10, 0x00, 0x00, 0x00, 0x28 },
+    };
+    unsigned char f[64];
+    long long t;
+    int i;
+
+    start(12, 2);
+    wr(FDB_AGE_TIME, 0);
+    for (i = 0; i < 5; i++) {
+        frame(f, LLDP, mac[i], 64, 20 + i);
+        rx(i, f, 64, 0);
+        CHECK(icn_model_host_rx(f, 64, i, now) == 0, "trapped learner frame");
+    }
+    CHECK(icn_model_counter(4, LEARN_FULL, 1) == 0, "LEARN_FULL on port 4");
+    CHECK(icn_model_counter(3, LEARN_FULL, 0) == 0, "no LEARN_FULL on port 3");
+
+    now += 100 * US;
+    for (i = 0; i < 4; i++) {
+        wr(FDB_CMD, 4 | ((4 * 1 + i) << 16));
+        now += 10 * US;
+        CHECK(icn_model_reg_read(FDB_MAC_LO, 0x00000000 | (mac[i][2] << 24) | (mac[i][3] << 16) |
+                                 (mac[i][4] << 8) | mac[i][5], 0, now) == 0, "way holds key i");
+        CHECK(icn_model_reg_read(FDB_PORTS, (1 << i) | (1 << 28), 0, now) == 0,
+              "dynamic entry of port i");
+    }
+
+    frame(f, mac[4], MAC_A, 64, 30);
+    rx(6, f, 64, 0);
+    CHECK(icn_model_pending(-1) == 13, "unknown fifth key floods to 0..13 less 6");
+    for (i = 0; i < 14; i++)
+        if (i != 6)
+            CHECK(out(i, f, 64, now - 12 * SPUR_BYTE) == 0, "flood of the fifth key");
+    frame(f, mac[2], MAC_A, 64, 31);
+    t = rx(7, f, 64, 0);
+    CHECK(icn_model_pending(2) == 1, "third key goes to port 2");
+    CHECK(out(2, f, 64, t) == 0, "unicast to 2");
+
+    /* A static write over a full bucket of dynamic entries replaces way 0 */
+    now += 100 * US;
+    wr(FDB_MAC_LO, 0x00000028);
+    wr(FDB_MAC_HI, 0x00010210);
+    wr(FDB_PORTS, 1 << 11);
+    wr(FDB_CMD, 2);
+    now += 10 * US;
+    CHECK(icn_model_reg_read(FDB_STATUS, 0, 0, now) == 0, "write done, bucket not full");
+    wr(FDB_CMD, 4 | ((4 * 1 + 0) << 16));
+    now += 10 * US;
+    CHECK(icn_model_reg_read(FDB_PORTS, (1 << 11) | (1 << 28) | (1u << 31), 0, now) == 0,
+          "way 0 now static to port 11");
+}
+
+/* Bad FCS and the order of line reasons */
+static void test_line_errors(void)
+{
+    unsigned char f[1600];
+    int n;
+
+    start(12, 2);
+    n = frame(f, BCAST, MAC_A, 64, 40);
+    f[63] ^= 1;
+    rx(0, f, n, 0);
+    CHECK(icn_model_pending(-1) == 0, "bad FCS forwards nothing");
+    CHECK(tx(1, f, n, now) != 0, "bad FCS frame on egress is an error");
+    n = frame(f, BCAST, MAC_A, 60, 41);
+    rx(0, f, n, 0);
+    n = frame(f, BCAST, MAC_A, 64, 42);
+    rx(0, f, n, ICN_LF_DRIBBLE);
+    n = frame(f, BCAST, MAC_A, 1523, 43);
+    f[1000] ^= 0xff;
+    rx(12, f, n, ICN_LF_RX_ER);
+    rx(13, f, n, 0);
+    n = frame(f, BCAST, MAC_A, 1522, 44);
+    rx(13, f, n, 0);
+    CHECK(icn_model_counter(0, DROP(FCS), 1) == 0, "one FCS");
+    CHECK(icn_model_counter(0, DROP(RUNT), 2) == 0, "short and dribble are RUNT");
+    CHECK(icn_model_counter(0, RX_FRAMES, 0) == 0, "no good frame on 0");
+    CHECK(icn_model_counter(12, DROP(RX_ERROR), 1) == 0, "rx_er before OVERSIZE and FCS");
+    CHECK(icn_model_counter(13, DROP(OVERSIZE), 1) == 0, "OVERSIZE before FCS");
+    CHECK(icn_model_counter(13, DROP(FCS), 0) == 0, "no FCS count");
+    CHECK(icn_model_counter(13, RX_FRAMES, 1) == 0, "1522 bytes is legal");
+    CHECK(icn_model_counter(13, RX_OCTETS, 1522) == 0, "octets of the good frame");
+    CHECK(icn_model_pending(-1) == 13, "the 1522-byte frame floods");
+}
+
+/* VLAN_INGRESS, NO_DEST, receive disabled */
+static void test_ingress_drops(void)
+{
+    unsigned char f[64];
+
+    start(12, 2);
+    vlan(20, 1 << 4, 0, 1);
+    wr(PORT_VLAN(4), 20);
+    frame(f, BCAST, MAC_A, 64, 50);
+    rx(4, f, 64, 0);
+    rx(5, f, 64, 0);
+    tagged(f, BCAST, MAC_A, 0, 20, 64, 51);
+    rx(6, f, 64, 0);
+    wr(PORT_CTRL(7), 2);
+    rx(7, f, 64, 0);
+    CHECK(icn_model_pending(-1) == 13, "only the frame on 5 floods");
+    CHECK(icn_model_counter(4, DROP(NO_DEST), 1) == 0, "only member is the ingress port");
+    CHECK(icn_model_counter(6, DROP(VLAN_INGRESS), 1) == 0, "6 not in VID 20");
+    CHECK(icn_model_counter(6, RX_FRAMES, 1) == 0, "VLAN_INGRESS frame still received");
+    CHECK(icn_model_counter(7, DROP(RX_DISABLED), 1) == 0, "receive disabled");
+    CHECK(icn_model_counter(7, RX_FRAMES, 0) == 0, "disabled port receives nothing");
+}
+
+/* Every missing copy is counted once, at egress or as NO_BUFFER */
+static void test_admission(void)
+{
+    unsigned char f[3][64];
+    long long t[3];
+    int i;
+
+    start(12, 2);
+    vlan(1, (1 << 0) | (1 << 1) | (1 << 2), 0x7fff, 1);
+    for (i = 0; i < 3; i++) {
+        frame(f[i], BCAST, MAC_A, 64, 60 + i);
+        t[i] = rx(0, f[i], 64, 0);
+    }
+    CHECK(tx(1, f[0], 64, t[0] + US) == 0, "first");
+    CHECK(tx(1, f[2], 64, t[2] + US) == 0, "third, second taken as dropped");
+    CHECK(tx(1, f[1], 64, t[2] + 200 * US) != 0, "second after third is out of order");
+    for (i = 0; i < 3; i++)
+        tx(2, f[i], 64, t[i] + US);
+    CHECK(icn_model_pending(-1) == 0, "nothing pending");
+    icn_model_counter(1, DROP(ADMISSION), 1);
+    icn_model_counter(1, DROP(NO_DESC), 0);
+    icn_model_counter(1, DROP(PORT_DOWN), 0);
+    icn_model_counter(1, TX_UNDERRUN, 0);
+    icn_model_counter(2, DROP(ADMISSION), 0);
+    icn_model_counter(2, DROP(NO_DESC), 0);
+    icn_model_counter(2, DROP(PORT_DOWN), 0);
+    icn_model_counter(2, TX_UNDERRUN, 0);
+    icn_model_counter(0, DROP(NO_BUFFER), 0);
+    CHECK(icn_model_report("") == 1, "only the planted order error");
+
+    /* Same traffic, DUT claims nothing dropped */
+    start(12, 2);
+    vlan(1, (1 << 0) | (1 << 1), 0x7fff, 1);
+    for (i = 0; i < 3; i++)
+        t[i] = rx(0, f[i], 64, 0);
+    tx(1, f[0], 64, t[0] + US);
+    tx(1, f[2], 64, t[2] + US);
+    icn_model_counter(1, DROP(ADMISSION), 0);
+    icn_model_counter(1, DROP(NO_DESC), 0);
+    icn_model_counter(1, DROP(PORT_DOWN), 0);
+    icn_model_counter(1, TX_UNDERRUN, 0);
+    icn_model_counter(0, DROP(NO_BUFFER), 0);
+    CHECK(icn_model_report("") == 1, "one copy unaccounted");
+
+    /* A whole frame lost as NO_BUFFER at ingress */
+    start(12, 2);
+    vlan(1, (1 << 0) | (1 << 1) | (1 << 2), 0x7fff, 1);
+    for (i = 0; i < 3; i++)
+        t[i] = rx(0, f[i], 64, 0);
+    tx(1, f[0], 64, t[0] + US);
+    tx(2, f[0], 64, t[0] + US);
+    tx(1, f[2], 64, t[2] + US);
+    tx(2, f[2], 64, t[2] + US);
+    for (i = 1; i <= 2; i++) {
+        icn_model_counter(i, DROP(ADMISSION), 0);
+        icn_model_counter(i, DROP(NO_DESC), 0);
+        icn_model_counter(i, DROP(PORT_DOWN), 0);
+        icn_model_counter(i, TX_UNDERRUN, 0);
+    }
+    icn_model_counter(0, DROP(NO_BUFFER), 1);
+    CHECK(icn_model_report("") == 0, "second frame counted once as NO_BUFFER");
+
+    /* Class limit of 0 cells refuses every copy of class 0 for sure */
+    start(12, 2);
+    vlan(1, (1 << 0) | (1 << 1), 0x7fff, 1);
+    wr(CLASS_LIMIT(0), 0);
+    t[0] = rx(0, f[0], 64, 0);
+    CHECK(icn_model_pending(-1) == 0, "refused copy is not expected");
+    CHECK(tx(1, f[0], 64, t[0] + US) != 0, "refused copy must not be sent");
+    icn_model_counter(1, DROP(ADMISSION), 1);
+    icn_model_counter(1, DROP(NO_DESC), 0);
+    icn_model_counter(1, DROP(PORT_DOWN), 0);
+    icn_model_counter(1, TX_UNDERRUN, 0);
+    icn_model_counter(0, DROP(NO_BUFFER), 0);
+    CHECK(icn_model_report("") == 1, "only the planted error");
+}
+
+/* Store and forward, gap, latency and class order on the line */
+static void test_timing(void)
+{
+    unsigned char a[64], b[64];
+    long long t;
+
+    start(12, 2);
+    vlan(1, (1 << 12) | (1 << 0) | (1 << 13), 0x7fff, 1);
+    frame(a, BCAST, MAC_A, 64, 70);
+    t = rx(12, a, 64, 0);
+    CHECK(tx(0, a, 64, t - 1) != 0, "start before the ingress end");
+    CHECK(tx(13, a, 64, t + 3 * US) != 0, "3 us on an idle trunk is too late");
+    CHECK(icn_model_report("") == 2, "two timing errors");
+
+    start(12, 2);
+    vlan(1, (1 << 12) | (1 << 0), 0x7fff, 1);
+    frame(a, BCAST, MAC_A, 64, 71);
+    frame(b, BCAST, MAC_B, 64, 72);
+    t = rx(12, a, 64, 0);
+    CHECK(tx(0, a, 64, t + 1 * US) == 0, "first frame");
+    t = rx(12, b, 64, 0);
+    CHECK(tx(0, b, 64, t + 1 * US) != 0, "second frame inside the 12-byte gap");
+}
+
+/* Static entries, learning never moves them; aging removes dynamic ones */
+static void test_static_and_aging(void)
+{
+    unsigned char f[64];
+    long long t;
+
+    start(12, 2);
+    wr(FDB_MAC_LO, 0x000000b2);
+    wr(FDB_MAC_HI, 0x0200 | (1 << 16));
+    wr(FDB_PORTS, (1 << 2) | (1 << 3));
+    wr(FDB_CMD, 2);
+    now += 10 * US;
+    frame(f, BCAST, MAC_B, 64, 80);
+    t = rx(4, f, 64, 0);
+    now += 100 * US;
+    frame(f, MAC_B, MAC_A, 64, 81);
+    t = rx(5, f, 64, 0);
+    CHECK(icn_model_pending(2) == 2 && icn_model_pending(4) == 0 && icn_model_pending(-1) == 15,
+          "static entry kept its mask {2, 3} after a learn from 4");
+
+    /* AGE_TIME 10 us: present up to 3 periods after the learn, gone after 4 */
+    start(12, 2);
+    wr(FDB_AGE_TIME, 10);
+    frame(f, BCAST, MAC_A, 64, 82);
+    t = rx(1, f, 64, 0);
+    now = t + 20 * US - 64 * SPUR_BYTE - 8 * SPUR_BYTE;
+    frame(f, MAC_A, MAC_C, 64, 83);
+    rx(2, f, 64, 0);
+    CHECK(icn_model_pending(-1) == 13 + 1 && icn_model_pending(1) == 1, "hit 20 us after");
+
+    start(12, 2);
+    wr(FDB_AGE_TIME, 10);
+    frame(f, BCAST, MAC_A, 64, 84);
+    t = rx(1, f, 64, 0);
+    now = t + 200 * US;
+    frame(f, MAC_A, MAC_C, 64, 85);
+    rx(2, f, 64, 0);
+    CHECK(icn_model_pending(-1) == 13 + 13, "miss 200 us after, flood");
+
+    start(12, 2);
+    wr(FDB_AGE_TIME, 10);
+    frame(f, BCAST, MAC_A, 64, 86);
+    t = rx(1, f, 64, 0);
+    now = t + 35 * US - 72 * SPUR_BYTE;
+    frame(f, MAC_A, MAC_C, 64, 87);
+    rx(2, f, 64, 0);
+    CHECK(icn_model_pending(1) == 1 && icn_model_pending(-1) == 13 + 1,
+          "35 us after: port 1 required, flood optional");
+}
+
+/* Host injection goes to its mask, never edited */
+static void test_host_tx(void)
+{
+    unsigned char f[64];
+    int i;
+
+    start(12, 2);
+    frame(f, MAC_A, MAC_B, 64, 90);
+    wr(HOST_TX_CTRL, (1 << 3) | (1 << 13) | (2 << 16) | (60u << 20));
+    for (i = 0; i < 15; i++)
+        wr(HOST_TX_DATA, f[4 * i] | (f[4 * i + 1] << 8) | (f[4 * i + 2] << 16) |
+                         ((unsigned)f[4 * i + 3] << 24));
+    CHECK(icn_model_pending(-1) == 2, "two copies");
+    CHECK(tx(3, f, 64, now + US) == 0, "copy at 3 with FCS appended");
+    CHECK(icn_model_reg_write(HOST_TX_DATA, 0, 0xf, 0, now + 2 * US) != 0,
+          "a data word past the length must get pslverr");
+}
+
+/* A port with transmit disabled counts copies sent to it as PORT_DOWN */
+static void test_port_down(void)
+{
+    unsigned char f[64];
+    long long t;
+    int p;
+
+    start(12, 2);
+    wr(PORT_CTRL(1), 1);
+    frame(f, BCAST, MAC_A, 64, 100);
+    t = rx(0, f, 64, 0);
+    CHECK(icn_model_pending(-1) == 12, "no copy expected on port 1");
+    for (p = 2; p < 14; p++)
+        out(p, f, 64, t);
+    for (p = 0; p < 14; p++) {
+        icn_model_counter(p, DROP(ADMISSION), 0);
+        icn_model_counter(p, DROP(NO_DESC), 0);
+        icn_model_counter(p, DROP(PORT_DOWN), p == 1 || p == 5);
+        icn_model_counter(p, TX_UNDERRUN, 0);
+        icn_model_counter(p, DROP(NO_BUFFER), 0);
+    }
+    CHECK(icn_model_report("") == 2, "port 5 never down, and one copy too many there");
+}
+
+/* Strict priority: a waiting class 7 frame goes before a waiting class 0 frame */
+static void test_priority(void)
+{
+    unsigned char a[64], b[64], c[64], b_out[64];
+    long long ta, tb, tc;
+    int wrong;
+
+    for (wrong = 0; wrong < 2; wrong++) {
+        start(12, 2);
+        vlan(1, (1 << 12) | (1 << 0), 0x7fff, 1);
+        frame(a, BCAST, MAC_A, 64, 110);
+        frame(c, BCAST, MAC_A, 64, 111);
+        tagged(b, BCAST, MAC_B, 7, 1, 64, 112);
+        memcpy(b_out, b, 12);
+        memcpy(b_out + 12, b + 16, 44);
+        memset(b_out + 56, 0, 4);
+        fcs(b_out, 64);
+        ta = rx(12, a, 64, 0);
+        tc = rx(12, c, 64, 0);
+        tb = rx(12, b, 64, 0);
+        CHECK(out(0, a, 64, ta) == 0, "first frame");
+        if (wrong) {
+            CHECK(out(0, c, 64, tc) == 0, "class 0 frame");
+            CHECK(out(0, b_out, 64, tb) != 0, "class 7 frame waited behind class 0");
+        } else {
+            CHECK(out(0, b_out, 64, tb) == 0, "class 7 frame first");
+            CHECK(out(0, c, 64, tc) == 0, "class 0 frame after");
+        }
+    }
+}
+
+/* Register access rules and VLAN table read-back */
+static void test_registers(void)
+{
+    start(12, 2);
+    now += US;
+    CHECK(icn_model_reg_read(0x0000, 0x49434e54, 0, now) == 0, "ID");
+    CHECK(icn_model_reg_read(0x1008 + 0x40 * 9, 0x00fac688, 0, now) == 0, "PCP map reset value");
+    CHECK(icn_model_reg_write(0x0000, 0, 0xf, 0, now) != 0, "write to RO needs pslverr");
+    CHECK(icn_model_reg_write(0x0000, 0, 0xf, 1, now) == 0, "write to RO with pslverr");
+    CHECK(icn_model_reg_write(0x000c, 0x1234, 0x3, 1, now) == 0, "partial strobes get pslverr");
+    CHECK(icn_model_reg_read(0x000c, 0, 0, now) == 0, "SCRATCH unchanged by the refused write");
+    CHECK(icn_model_reg_read(0x8000, 0, 1, now) == 0, "unmapped region");
+    CHECK(icn_model_reg_read(0x8000, 0, 0, now) != 0, "unmapped region without pslverr");
+    wr(VLAN_VID, 1);
+    wr(VLAN_CMD, 1);
+    CHECK(icn_model_reg_read(VLAN_MEMBERS, 0x80003fff, 0, now) == 0, "VID 1 after the walk");
+    CHECK(icn_model_reg_read(VLAN_UNTAGGED, 0x3fff, 0, now) == 0, "VID 1 untagged");
+    wr(VLAN_VID, 2);
+    wr(VLAN_CMD, 1);
+    CHECK(icn_model_reg_read(VLAN_MEMBERS, 0, 0, now) == 0, "VID 2 empty");
+    CHECK(icn_model_reg_read(VLAN_MEMBERS, 0x3fff, 0, now) != 0, "VID 2 is not VID 1");
+}
+
+/* Jabber cut-off, frames while cut off, re-enable */
+static void test_jabber(void)
+{
+    static unsigned char f[2100];
+
+    start(12, 2);
+    frame(f, BCAST, MAC_A, 2100, 120);
+    rx(3, f, 2100, 0);
+    frame(f, BCAST, MAC_A, 64, 121);
+    rx(3, f, 64, 0);
+    wr(0x1010 + 0x40 * 3, 1);
+    rx(3, f, 64, 0);
+    CHECK(icn_model_counter(3, DROP(5), 1) == 0, "JABBER");
+    CHECK(icn_model_counter(3, 7, 1) == 0, "RX_CUTOFF");
+    CHECK(icn_model_counter(3, DROP(RX_DISABLED), 1) == 0, "frame while cut off");
+    CHECK(icn_model_counter(3, 8, 1) == 0, "RX_REENABLE");
+    CHECK(icn_model_counter(3, RX_FRAMES, 1) == 0, "frame after re-enable");
+    CHECK(icn_model_pending(-1) == 13, "only the last frame floods");
+
+    /* The same burst on a trunk is only OVERSIZE */
+    frame(f, BCAST, MAC_A, 2100, 122);
+    rx(13, f, 2100, 0);
+    CHECK(icn_model_counter(13, DROP(OVERSIZE), 1) == 0, "trunks have no jabber guard");
+}
+
+/* A VLAN write inside the header window allows the old and the new entry */
+static void test_config_race(void)
+{
+    unsigned char f[64], tag[68];
+    long long t;
+    int pick;
+
+    for (pick = 0; pick < 2; pick++) {
+        start(12, 2);
+        frame(f, BCAST, MAC_A, 64, 130);
+        memcpy(tag, f, 12);
+        tag[12] = 0x81;
+        tag[13] = 0x00;
+        tag[14] = 0x00;
+        tag[15] = 0x01;
+        memcpy(tag + 16, f + 12, 48);
+        fcs(tag, 68);
+        t = rx(0, f, 64, 0);
+        now = t + US - 400000;
+        vlan(1, 0x3fff, 0x3fff & ~(1 << 1), 1);
+        CHECK(pick ? out(1, f, 64, t) == 0 : out(1, tag, 68, t) == 0,
+              "old or new untagged mask accepted");
+        CHECK(out(2, f, 64, t) == 0, "port 2 untagged either way");
+    }
+}
+
+/* A frame cut with tx_er is accounted for by TX_UNDERRUN */
+static void test_tx_error(void)
+{
+    unsigned char f[200];
+    long long t;
+
+    start(12, 2);
+    vlan(1, (1 << 0) | (1 << 1), 0x7fff, 1);
+    frame(f, BCAST, MAC_A, 200, 140);
+    t = rx(0, f, 200, 0);
+    CHECK(icn_model_tx(1, f, 120, ICN_LF_TX_ER, t + US) == 0, "cut frame is a known copy");
+    CHECK(icn_model_pending(-1) == 0, "nothing left");
+    icn_model_counter(1, DROP(ADMISSION), 0);
+    icn_model_counter(1, DROP(NO_DESC), 0);
+    icn_model_counter(1, DROP(PORT_DOWN), 0);
+    icn_model_counter(1, TX_UNDERRUN, 1);
+    icn_model_counter(0, DROP(NO_BUFFER), 0);
+    CHECK(icn_model_counter(1, TX_FRAMES, 0) == 0, "cut frame not transmitted whole");
+    CHECK(icn_model_report("") == 0, "underrun accounts for the copy");
+}
+
+int main(void)
+{
+    test_flood();
+    test_vlan_edit();
+    test_trap();
+    test_learn();
+    test_full_bucket();
+    test_line_errors();
+    test_ingress_drops();
+    test_admission();
+    test_timing();
+    test_static_and_aging();
+    test_host_tx();
+    test_port_down();
+    test_priority();
+    test_registers();
+    test_jabber();
+    test_config_race();
+    test_tx_error();
+    printf("%d passed, %d failed\n", passed, failed);
+    return failed != 0;
+}
