@@ -1,0 +1,84 @@
+#!/usr/bin/env python3
+"""Draw mutant lines for one unit and append them to the mutant table."""
+import argparse
+import pathlib
+import re
+import subprocess
+
+# Fault operators, tried in this order on a drawn line; the first that applies is used.
+OPERATORS = [
+    ("==", "!="),
+    ("!=", "=="),
+    ("&&", "||"),
+    ("||", "&&"),
+    (" + ", " - "),
+    (" - ", " + "),
+    (" < ", " <= "),
+    (" > ", " >= "),
+    (" >= ", " > "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("!", ""),
+    ("~", ""),
+]
+
+CONTROL = re.compile(r"\b(if|else|case|state|valid|ready|req|gnt|grant|busy|full|empty|done|enable)\b|\?")
+SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire\s*\[|reg\s*\[|module|endmodule|assert|cover)")
+
+HEADER = "id\tunit\tkind\tfile\tline\told\tnew\ttest\n"
+
+
+def candidates(files):
+    rows = []
+    for path in files:
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if SKIP.search(text) or "<=" not in text and "=" not in text and "if" not in text:
+                continue
+            for old, new in OPERATORS:
+                if old in text and not (old == " < " and "<=" in text):
+                    kind = "control" if CONTROL.search(text) else "data"
+                    rows.append((path, number, text.strip(), old, new, kind))
+                    break
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--unit", required=True)
+    parser.add_argument("--files", nargs="+", required=True)
+    parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--test", required=True)
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--seed", default="inconnu-tsn")
+    args = parser.parse_args()
+
+    rows = candidates([pathlib.Path(f) for f in args.files])
+    listing = "\n".join(f"{i}" for i in range(len(rows))) + "\n"
+    seed_file = pathlib.Path("/tmp/mutant-seed")
+    seed_file.write_text(args.seed * 4096)
+    drawn = subprocess.run(["shuf", f"--random-source={seed_file}"], input=listing,
+                           capture_output=True, text=True, check=True).stdout.split()
+
+    # half control lines, half datapath lines where the unit has both
+    want_control = (args.count + 1) // 2
+    picked = [rows[int(i)] for i in drawn if rows[int(i)][5] == "control"][:want_control]
+    picked += [rows[int(i)] for i in drawn if rows[int(i)][5] == "data"][:args.count - len(picked)]
+    if len(picked) < args.count:
+        picked += [rows[int(i)] for i in drawn if rows[int(i)] not in picked][:args.count - len(picked)]
+
+    table = pathlib.Path(args.table)
+    if not table.exists():
+        table.write_text(HEADER)
+    existing = table.read_text().splitlines()[1:]
+    next_id = len(existing) + 1
+    with table.open("a") as out:
+        for path, number, text, old, new, kind in picked:
+            mutated = text.replace(old, new, 1)
+            out.write(f"M{next_id:02d}\t{args.unit}\t{kind}\t{path}\t{number}\t{text}\t{mutated}\t{args.test}\n")
+            next_id += 1
+
+
+if __name__ == "__main__":
+    main()
