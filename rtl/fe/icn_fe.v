@@ -1,6 +1,12 @@
+// Frame-end pipeline. End events are taken in round robin and their frame info is read in
+// order, so several frames can be between the event and the decision. The decision stage
+// handles one frame at a time: it drops, learns, asks for admission and enqueues, and hands
+// the frame's counter events as one bundle to a small queue that feeds the counter port one
+// event per cycle. A frame with no admission work leaves the decision stage after one cycle.
+
 module icn_fe (
-    input  wire             clk,
-    input  wire             rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // end events from writers, index = port
     input  wire [     14:0] ev_valid,
@@ -13,52 +19,436 @@ module icn_fe (
     input  wire [15*48-1:0] ev_sa,
 
     // frame info read
-    output wire             fi_req,
-    output wire [     10:0] fi_cell,
-    input  wire             fi_gnt,
-    input  wire             fi_rvalid,
-    input  wire [     61:0] fi_hdr,
+    output wire        fi_req,
+    output wire [10:0] fi_cell,
+    input  wire        fi_gnt,
+    input  wire        fi_rvalid,
+    input  wire [61:0] fi_hdr,
 
     // learning
-    output wire             learn_valid,
-    input  wire             learn_ready,
-    output wire [     47:0] learn_mac,
-    output wire [     11:0] learn_vid,
-    output wire [      3:0] learn_port,
+    output wire        learn_valid,
+    input  wire        learn_ready,
+    output wire [47:0] learn_mac,
+    output wire [11:0] learn_vid,
+    output wire [ 3:0] learn_port,
 
     // admission
-    output wire             adm_valid,
-    input  wire             adm_ready,
-    output wire [     14:0] adm_mask,
-    output wire [      2:0] adm_class,
-    output wire [      3:0] adm_cells,
-    input  wire             adm_rvalid,
-    input  wire [     14:0] adm_accept,
-    input  wire [     14:0] adm_nodesc,
+    output wire        adm_valid,
+    input  wire        adm_ready,
+    output wire [14:0] adm_mask,
+    output wire [ 2:0] adm_class,
+    output wire [ 3:0] adm_cells,
+    input  wire        adm_rvalid,
+    input  wire [14:0] adm_accept,
+    input  wire [14:0] adm_nodesc,
 
     // enqueue
-    output wire             enq_valid,
-    input  wire             enq_ready,
-    output wire [     10:0] enq_head,
-    output wire [     10:0] enq_tail,
-    output wire [     10:0] enq_len,
-    output wire [      2:0] enq_class,
-    output wire [     14:0] enq_mask,
+    output wire        enq_valid,
+    input  wire        enq_ready,
+    output wire [10:0] enq_head,
+    output wire [10:0] enq_tail,
+    output wire [10:0] enq_len,
+    output wire [ 2:0] enq_class,
+    output wire [14:0] enq_mask,
 
     // free of a dropped frame
-    output wire             free_valid,
-    input  wire             free_ready,
-    output wire [     10:0] free_head,
-    output wire [     10:0] free_tail,
+    output wire        free_valid,
+    input  wire        free_ready,
+    output wire [10:0] free_head,
+    output wire [10:0] free_tail,
 
     // egress ports that are down
-    input  wire [     14:0] port_down,
+    input wire [14:0] port_down,
 
     // counter events
-    output wire             mib_valid,
-    input  wire             mib_ready,
-    output wire [      3:0] mib_port,
-    output wire [      5:0] mib_counter,
-    output wire [     15:0] mib_octets
+    output wire        mib_valid,
+    input  wire        mib_ready,
+    output wire [ 3:0] mib_port,
+    output wire [ 5:0] mib_counter,
+    output wire [15:0] mib_octets
 );
+
+  // shared definitions, of which each module uses a few
+  /* verilator lint_off UNUSEDPARAM */
+  `include "icn_params.vh"
+  `include "icn_hdr_result.vh"
+  `include "icn_drop_reasons.vh"
+  `include "icn_mib_map.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam NP = ICN_NUM_PORTS;
+  localparam DEPTH = 4;
+  localparam PTR_W = 2;
+  localparam [5:0] CNT_PORT_DOWN = ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_PORT_DOWN};
+  localparam [5:0] CNT_NO_DESC = ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_NO_DESC};
+  localparam [5:0] CNT_ADMISSION = ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_ADMISSION};
+
+  // Frame record
+  localparam F_PORT_LSB = 0;
+  localparam F_HEAD_LSB = 4;
+  localparam F_TAIL_LSB = 15;
+  localparam F_LEN_LSB = 26;
+  localparam F_CELLS_LSB = 37;
+  localparam F_STATUS_LSB = 41;
+  localparam F_SA_LSB = 46;
+  localparam F_W = 94;
+
+  // Count bundle: one event at the ingress port, then one per bit of a port mask
+  localparam B_PORT_LSB = 0;
+  localparam B_COUNTER_LSB = 4;
+  localparam B_OCTETS_LSB = 10;
+  localparam B_MASK_LSB = 21;
+  localparam B_DOWN_LSB = 36;
+  localparam B_NODESC_LSB = 51;
+  localparam B_MCOUNTER_LSB = 66;
+  localparam B_W = 72;
+
+  // A: event arbitration
+  reg            fe_a_valid_q;
+  reg  [F_W-1:0] fe_a_q;
+  wire           fe_fq_in_ready;
+  wire           fe_a_ok = fe_a_q[F_STATUS_LSB+:5] == ICN_RSN_OK;
+  wire           fe_a_move = fe_a_valid_q && fe_fq_in_ready && (!fe_a_ok || fi_gnt);
+  wire           fe_a_free = !fe_a_valid_q || fe_a_move;
+
+  wire [ NP-1:0] fe_ev_grant;
+  wire [    3:0] fe_ev_idx;
+  wire           fe_ev_any;
+
+  icn_arb_rr #(
+      .N    (NP),
+      .IDX_W(4)
+  ) u_ev_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (ev_valid),
+      .advance    (fe_a_free),
+      .grant      (fe_ev_grant),
+      .grant_idx  (fe_ev_idx),
+      .grant_valid(fe_ev_any)
+  );
+
+  assign ev_ready = fe_a_free ? fe_ev_grant : {NP{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_a_valid_q <= 1'b0;
+      fe_a_q       <= {F_W{1'b0}};
+    end else if (fe_a_free) begin
+      fe_a_valid_q <= fe_ev_any;
+      if (fe_ev_any) begin
+        fe_a_q <= {
+          ev_sa[48*fe_ev_idx+:48],
+          ev_status[5*fe_ev_idx+:5],
+          ev_cells[4*fe_ev_idx+:4],
+          ev_len[11*fe_ev_idx+:11],
+          ev_tail[11*fe_ev_idx+:11],
+          ev_head[11*fe_ev_idx+:11],
+          fe_ev_idx
+        };
+      end
+    end
+  end
+
+  // Frame info read for good frames; frames and answers queue in order
+  assign fi_req  = fe_a_valid_q && fe_a_ok && fe_fq_in_ready;
+  assign fi_cell = fe_a_q[F_HEAD_LSB+:11];
+
+  // the header queue holds no more entries than the frame queue, so it cannot overflow
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 fe_hq_in_ready;
+  wire [      PTR_W:0] fe_fq_count;
+  wire [      PTR_W:0] fe_hq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                 fe_fq_valid;
+  wire [      F_W-1:0] fe_fq;
+  wire                 fe_hq_valid;
+  wire [ICN_HDR_W-1:0] fe_hq;
+  wire                 fe_d_load;
+  wire                 fe_fq_ok = fe_fq[F_STATUS_LSB+:5] == ICN_RSN_OK;
+
+  icn_sync_fifo #(
+      .WIDTH(F_W),
+      .DEPTH(DEPTH),
+      .PTR_W(PTR_W)
+  ) u_frame_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(fe_a_move),
+      .wr_ready(fe_fq_in_ready),
+      .wr_data (fe_a_q),
+      .rd_valid(fe_fq_valid),
+      .rd_ready(fe_d_load),
+      .rd_data (fe_fq),
+      .count   (fe_fq_count)
+  );
+
+  icn_sync_fifo #(
+      .WIDTH(ICN_HDR_W),
+      .DEPTH(DEPTH),
+      .PTR_W(PTR_W)
+  ) u_hdr_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(fi_rvalid),
+      .wr_ready(fe_hq_in_ready),
+      .wr_data (fi_hdr),
+      .rd_valid(fe_hq_valid),
+      .rd_ready(fe_d_load && fe_fq_ok),
+      .rd_data (fe_hq),
+      .count   (fe_hq_count)
+  );
+
+  // D: decision and actions of one frame
+  reg fe_d_valid_q;
+  reg [3:0] fe_d_port_q;
+  reg [10:0] fe_d_head_q;
+  reg [10:0] fe_d_tail_q;
+  reg [10:0] fe_d_len_q;
+  reg [3:0] fe_d_cells_q;
+  reg [47:0] fe_d_sa_q;
+  reg [11:0] fe_d_vid_q;
+  reg [2:0] fe_d_tc_q;
+  reg [14:0] fe_d_rem_q;
+  reg [14:0] fe_d_accept_q;
+  reg fe_d_learn_q;
+  reg fe_d_free_q;
+  reg fe_d_adm_q;
+  reg fe_d_wait_q;
+  reg fe_d_enq_q;
+  reg [B_W-1:0] fe_d_count_q;
+
+  // the frame leaves in the cycle its last action is taken
+  wire fe_cq_in_ready;
+  wire fe_adm_back = fe_d_wait_q && adm_rvalid;
+  wire fe_d_done = fe_d_valid_q && (!fe_d_learn_q || learn_ready) && (!fe_d_free_q || free_ready) &&
+      !fe_d_adm_q && (!fe_d_wait_q || (adm_rvalid && enq_ready)) && (!fe_d_enq_q || enq_ready);
+  wire fe_d_free = !fe_d_valid_q || (fe_d_done && fe_cq_in_ready);
+
+  assign fe_d_load = fe_d_free && fe_fq_valid && (!fe_fq_ok || fe_hq_valid);
+
+  // decision from the event and the header result
+  wire [    4:0] fe_n_status = fe_fq[F_STATUS_LSB+:5];
+  wire [    3:0] fe_n_port = fe_fq[F_PORT_LSB+:4];
+  wire [    4:0] fe_n_reason = fe_hq[ICN_HDR_REASON_LSB+:5];
+  wire [   14:0] fe_n_fwd = fe_hq[ICN_HDR_FWD_LSB+:15];
+  wire [   14:0] fe_n_down = fe_n_fwd & port_down;
+  wire [   14:0] fe_n_rem = fe_n_fwd & ~port_down;
+  wire           fe_n_hdr_drop = fe_n_reason != ICN_RSN_OK;
+  wire           fe_n_cells_any = fe_fq[F_CELLS_LSB+:4] != 4'd0;
+
+  reg  [B_W-1:0] fe_n_count;
+  always @(*) begin
+    fe_n_count = {B_W{1'b0}};
+    fe_n_count[B_PORT_LSB+:4] = fe_n_port;
+    if (!fe_fq_ok) begin
+      fe_n_count[B_COUNTER_LSB+:6] = ICN_MIB_DROP_BASE + {1'b0, fe_n_status};
+    end else begin
+      fe_n_count[B_COUNTER_LSB+:6] = ICN_MIB_RX_FRAMES;
+      fe_n_count[B_OCTETS_LSB+:11] = fe_fq[F_LEN_LSB+:11];
+      if (fe_n_hdr_drop) begin
+        fe_n_count[B_MASK_LSB+:15]    = 15'd1 << fe_n_port;
+        fe_n_count[B_MCOUNTER_LSB+:6] = ICN_MIB_DROP_BASE + {1'b0, fe_n_reason};
+      end else begin
+        fe_n_count[B_MASK_LSB+:15]    = fe_n_down;
+        fe_n_count[B_DOWN_LSB+:15]    = fe_n_down;
+        fe_n_count[B_MCOUNTER_LSB+:6] = CNT_ADMISSION;
+      end
+    end
+  end
+
+  // admission answer: refused copies join the count mask
+  wire [   14:0] fe_refused = fe_d_rem_q & ~adm_accept;
+  reg  [B_W-1:0] fe_d_count;
+
+  always @(*) begin
+    fe_d_count = fe_d_count_q;
+    if (fe_adm_back) begin
+      fe_d_count[B_MASK_LSB+:15]   = fe_d_count_q[B_MASK_LSB+:15] | fe_refused;
+      fe_d_count[B_NODESC_LSB+:15] = fe_refused & adm_nodesc;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_d_valid_q  <= 1'b0;
+      fe_d_port_q   <= 4'd0;
+      fe_d_head_q   <= 11'd0;
+      fe_d_tail_q   <= 11'd0;
+      fe_d_len_q    <= 11'd0;
+      fe_d_cells_q  <= 4'd0;
+      fe_d_sa_q     <= 48'd0;
+      fe_d_vid_q    <= 12'd0;
+      fe_d_tc_q     <= 3'd0;
+      fe_d_rem_q    <= 15'd0;
+      fe_d_accept_q <= 15'd0;
+      fe_d_learn_q  <= 1'b0;
+      fe_d_free_q   <= 1'b0;
+      fe_d_adm_q    <= 1'b0;
+      fe_d_wait_q   <= 1'b0;
+      fe_d_enq_q    <= 1'b0;
+      fe_d_count_q  <= {B_W{1'b0}};
+    end else begin
+      // actions
+      if (learn_valid && learn_ready) fe_d_learn_q <= 1'b0;
+      if (free_valid && free_ready) fe_d_free_q <= 1'b0;
+      if (adm_valid && adm_ready) begin
+        fe_d_adm_q  <= 1'b0;
+        fe_d_wait_q <= 1'b1;
+      end
+      if (fe_adm_back) begin
+        fe_d_wait_q   <= 1'b0;
+        fe_d_enq_q    <= !enq_ready;
+        fe_d_accept_q <= adm_accept;
+        fe_d_count_q  <= fe_d_count;
+      end
+      if (fe_d_enq_q && enq_ready) fe_d_enq_q <= 1'b0;
+
+      // next frame
+      if (fe_d_free) begin
+        fe_d_valid_q <= fe_d_load;
+        if (fe_d_load) begin
+          fe_d_port_q  <= fe_n_port;
+          fe_d_head_q  <= fe_fq[F_HEAD_LSB+:11];
+          fe_d_tail_q  <= fe_fq[F_TAIL_LSB+:11];
+          fe_d_len_q   <= fe_fq[F_LEN_LSB+:11];
+          fe_d_cells_q <= fe_fq[F_CELLS_LSB+:4];
+          fe_d_sa_q    <= fe_fq[F_SA_LSB+:48];
+          fe_d_vid_q   <= fe_hq[ICN_HDR_VID_LSB+:12];
+          fe_d_tc_q    <= fe_hq[ICN_HDR_TC_LSB+:3];
+          fe_d_rem_q   <= fe_n_rem;
+          fe_d_learn_q <= fe_fq_ok && fe_hq[ICN_HDR_LEARN_BIT];
+          fe_d_free_q  <= fe_fq_ok ? (fe_n_hdr_drop || (fe_n_rem == 15'd0)) : fe_n_cells_any;
+          fe_d_adm_q   <= fe_fq_ok && !fe_n_hdr_drop && (fe_n_rem != 15'd0);
+          fe_d_wait_q  <= 1'b0;
+          fe_d_enq_q   <= 1'b0;
+          fe_d_count_q <= fe_n_count;
+        end
+      end
+    end
+  end
+
+  assign learn_valid = fe_d_valid_q && fe_d_learn_q;
+  assign learn_mac   = fe_d_sa_q;
+  assign learn_vid   = fe_d_vid_q;
+  assign learn_port  = fe_d_port_q;
+
+  assign free_valid  = fe_d_valid_q && fe_d_free_q;
+  assign free_head   = fe_d_head_q;
+  assign free_tail   = fe_d_tail_q;
+
+  assign adm_valid   = fe_d_valid_q && fe_d_adm_q;
+  assign adm_mask    = fe_d_rem_q;
+  assign adm_class   = fe_d_tc_q;
+  assign adm_cells   = fe_d_cells_q;
+
+  // the enqueue goes out in the cycle of the admission answer and holds from the register
+  assign enq_valid   = fe_d_valid_q && (fe_d_enq_q || fe_adm_back);
+  assign enq_head    = fe_d_head_q;
+  assign enq_tail    = fe_d_tail_q;
+  assign enq_len     = fe_d_len_q;
+  assign enq_class   = fe_d_tc_q;
+  assign enq_mask    = fe_d_enq_q ? fe_d_accept_q : adm_accept;
+
+  // Count bundles
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PTR_W:0] fe_cq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire           fe_cq_valid;
+  wire [B_W-1:0] fe_cq;
+  wire           fe_cq_pop;
+
+  icn_sync_fifo #(
+      .WIDTH(B_W),
+      .DEPTH(DEPTH),
+      .PTR_W(PTR_W)
+  ) u_count_fifo (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .wr_valid(fe_d_done),
+      .wr_ready(fe_cq_in_ready),
+      .wr_data (fe_d_count),
+      .rd_valid(fe_cq_valid),
+      .rd_ready(fe_cq_pop),
+      .rd_data (fe_cq),
+      .count   (fe_cq_count)
+  );
+
+  // Serializer: the ingress event first, then the mask from its lowest port up
+  reg         fe_s_single_q;
+  reg  [ 3:0] fe_s_port_q;
+  reg  [ 5:0] fe_s_counter_q;
+  reg  [10:0] fe_s_octets_q;
+  reg  [14:0] fe_s_mask_q;
+  reg  [14:0] fe_s_down_q;
+  reg  [14:0] fe_s_nodesc_q;
+  reg  [ 5:0] fe_s_mcounter_q;
+  reg         fe_m_valid_q;
+  reg  [ 3:0] fe_m_port_q;
+  reg  [ 5:0] fe_m_counter_q;
+  reg  [15:0] fe_m_octets_q;
+
+  wire        fe_m_free = !fe_m_valid_q || mib_ready;
+  wire        fe_s_empty = !fe_s_single_q && (fe_s_mask_q == 15'd0);
+
+  assign fe_cq_pop = fe_s_empty && fe_cq_valid;
+
+  reg     [3:0] fe_s_low;
+  integer       i;
+  always @(*) begin
+    fe_s_low = 4'd0;
+    for (i = NP - 1; i >= 0; i = i - 1) if (fe_s_mask_q[i]) fe_s_low = i[3:0];
+  end
+
+  wire [14:0] fe_s_low_bit = 15'd1 << fe_s_low;
+  wire [ 5:0] fe_s_low_counter = |(fe_s_down_q & fe_s_low_bit) ? CNT_PORT_DOWN :
+      |(fe_s_nodesc_q & fe_s_low_bit) ? CNT_NO_DESC : fe_s_mcounter_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_s_single_q   <= 1'b0;
+      fe_s_port_q     <= 4'd0;
+      fe_s_counter_q  <= 6'd0;
+      fe_s_octets_q   <= 11'd0;
+      fe_s_mask_q     <= 15'd0;
+      fe_s_down_q     <= 15'd0;
+      fe_s_nodesc_q   <= 15'd0;
+      fe_s_mcounter_q <= 6'd0;
+      fe_m_valid_q    <= 1'b0;
+      fe_m_port_q     <= 4'd0;
+      fe_m_counter_q  <= 6'd0;
+      fe_m_octets_q   <= 16'd0;
+    end else begin
+      if (fe_cq_pop) begin
+        fe_s_single_q   <= 1'b1;
+        fe_s_port_q     <= fe_cq[B_PORT_LSB+:4];
+        fe_s_counter_q  <= fe_cq[B_COUNTER_LSB+:6];
+        fe_s_octets_q   <= fe_cq[B_OCTETS_LSB+:11];
+        fe_s_mask_q     <= fe_cq[B_MASK_LSB+:15];
+        fe_s_down_q     <= fe_cq[B_DOWN_LSB+:15];
+        fe_s_nodesc_q   <= fe_cq[B_NODESC_LSB+:15];
+        fe_s_mcounter_q <= fe_cq[B_MCOUNTER_LSB+:6];
+      end
+      if (fe_m_free) begin
+        fe_m_valid_q <= !fe_s_empty;
+        if (fe_s_single_q) begin
+          fe_s_single_q  <= 1'b0;
+          fe_m_port_q    <= fe_s_port_q;
+          fe_m_counter_q <= fe_s_counter_q;
+          fe_m_octets_q  <= {5'd0, fe_s_octets_q};
+        end else if (fe_s_mask_q != 15'd0) begin
+          fe_s_mask_q    <= fe_s_mask_q & ~fe_s_low_bit;
+          fe_m_port_q    <= fe_s_low;
+          fe_m_counter_q <= fe_s_low_counter;
+          fe_m_octets_q  <= 16'd0;
+        end
+      end
+    end
+  end
+
+  assign mib_valid   = fe_m_valid_q;
+  assign mib_port    = fe_m_port_q;
+  assign mib_counter = fe_m_counter_q;
+  assign mib_octets  = fe_m_octets_q;
+
 endmodule
