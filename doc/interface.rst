@@ -338,7 +338,8 @@ On every core cycle it adds ``INCR_NS`` nanoseconds and ``INCR_FRAC`` / 2^32 nan
 2.5 ns after reset. Nanoseconds roll over into seconds at 10^9. The time bus shows the time
 every cycle. ``ptp_pps`` is high while the nanoseconds are below ``PPS_WIDTH``. Software can set
 the time, or add a signed offset in nanoseconds (magnitude below 10^9), through ``TIME_CMD``. The
-``PPS`` interrupt status is set at each second boundary.
+``PPS`` interrupt status is set at each second boundary that the clock reaches by counting, and
+when an added offset carries it into the next second. A set or a backward offset never sets it.
 
 Register map
 ------------
@@ -370,7 +371,8 @@ Offset  Name            Type  Reset        Fields
 ======  ==============  ====  ===========  ==============================================
 
 ``irq`` is high while any enabled status bit is set. Status bits are set by their event and
-cleared by writing 1. An event in the same cycle as the clearing write leaves the bit set.
+cleared by writing 1. The write takes effect in the cycle before ``apb_pready`` rises, and an
+event in that same cycle leaves the bit set.
 
 ===  ===============  =====================================================
 Bit  Name             Set when
@@ -539,5 +541,8 @@ Offset  Name                    Type  Reset     Fields
 
 Capture copies the current time into the read registers in one cycle. Set loads the set
 registers and clears the fraction. Add offset adds ``TIME_OFFSET`` to the time, borrowing from or
-carrying into the seconds. ``ptp_time_valid`` rises with the first set. A command word with
+carrying into the seconds. ``ptp_time_valid`` rises with the first set. ``TIME_SET_NS`` and the
+magnitude of ``TIME_OFFSET`` must be below 10^9, and the time is undefined after a command that
+breaks this rule. A new ``TIME_INCR_NS`` or ``TIME_INCR_FRAC`` takes effect within two cycles of
+its write. A command word with
 several bits does capture, then set, then add.

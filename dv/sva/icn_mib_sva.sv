@@ -1,0 +1,81 @@
+// Event port and configuration port checker for icn_mib
+
+module icn_mib_sva #(
+    parameter NUM_SRC = 18
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  init_done,
+    input logic [   NUM_SRC-1:0] ev_valid,
+    input logic [   NUM_SRC-1:0] ev_ready,
+    input logic [ 4*NUM_SRC-1:0] ev_port,
+    input logic [ 6*NUM_SRC-1:0] ev_counter,
+    input logic [16*NUM_SRC-1:0] ev_octets,
+    input logic                  cfg_req,
+    input logic                  cfg_ack,
+    input logic                  cfg_err,
+    input logic [           2:0] queue_count
+);
+
+  // Request outstanding on the configuration port
+  logic cfg_pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cfg_pending_q <= 1'b0;
+    else if (cfg_req) cfg_pending_q <= 1'b1;
+    else if (cfg_ack) cfg_pending_q <= 1'b0;
+  end
+
+  genvar i;
+  generate
+    for (i = 0; i < NUM_SRC; i = i + 1) begin : g_src
+      // sources hold their event until it is taken
+      a_event_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        ev_valid[i] && !ev_ready[i] |=> ev_valid[i] &&
+          $stable(
+          ev_port[4*i+:4]
+      ) && $stable(
+          ev_counter[6*i+:6]
+      ) && $stable(
+          ev_octets[16*i+:16]
+      ));
+    end
+  endgenerate
+
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ev_ready & ev_valid));
+
+  a_no_event_in_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> (ev_ready == '0));
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 3'd4);
+
+  a_ack_after_req :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_ack |-> cfg_pending_q && !cfg_req);
+
+  a_req_while_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_req |-> !cfg_pending_q);
+
+  a_err_with_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_err |-> cfg_ack);
+
+endmodule
+
+bind icn_mib icn_mib_sva #(
+    .NUM_SRC(NUM_SRC)
+) u_icn_mib_sva (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .init_done  (init_done),
+    .ev_valid   (ev_valid),
+    .ev_ready   (ev_ready),
+    .ev_port    (ev_port),
+    .ev_counter (ev_counter),
+    .ev_octets  (ev_octets),
+    .cfg_req    (cfg_req),
+    .cfg_ack    (cfg_ack),
+    .cfg_err    (cfg_err),
+    .queue_count(queue_count)
+);

@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/macros/fakeregfile_128x64.v
+rtl/common/icn_ram_1r1w.v
+rtl/common/icn_crc32.v
+rtl/sw/icn_host.v
+dv/sva/icn_host_sva.sv
+dv/unit/host/tb_host.sv

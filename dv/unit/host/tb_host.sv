@@ -1,0 +1,435 @@
+// Unit testbench for icn_host
+
+`timescale 1ns / 1ps
+
+module tb_host;
+
+  localparam [11:0] TX_CTRL = 12'h000;
+  localparam [11:0] TX_DATA = 12'h004;
+  localparam [11:0] TX_STATUS = 12'h008;
+  localparam [11:0] RX_STATUS = 12'h010;
+  localparam [11:0] RX_DATA = 12'h014;
+  localparam [11:0] RX_POP = 12'h018;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic init_done = 1'b0;
+  int   cyc = 0;
+  int   errors = 0;
+
+  always #1.25 clk = ~clk;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  logic rx_valid;
+  logic [7:0] rx_data;
+  logic rx_first;
+  logic rx_end;
+  logic [4:0] rx_status;
+  logic [14:0] rx_dir_mask;
+  logic [2:0] rx_dir_class;
+  logic tx_valid = 1'b0;
+  logic tx_ready;
+  logic [7:0] tx_data = '0;
+  logic tx_first = 1'b0;
+  logic tx_last = 1'b0;
+  logic tx_fcs_gen = 1'b0;
+  logic [3:0] tx_inport = '0;
+  logic cfg_req = 1'b0;
+  logic cfg_we = 1'b0;
+  logic [11:0] cfg_addr = '0;
+  logic [31:0] cfg_wdata = '0;
+  logic cfg_ack;
+  logic [31:0] cfg_rdata;
+  logic cfg_err;
+  logic irq_host_rx;
+  logic irq_host_tx;
+
+  icn_host u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init_done   (init_done),
+      .rx_valid    (rx_valid),
+      .rx_data     (rx_data),
+      .rx_first    (rx_first),
+      .rx_end      (rx_end),
+      .rx_status   (rx_status),
+      .rx_dir_mask (rx_dir_mask),
+      .rx_dir_class(rx_dir_class),
+      .tx_valid    (tx_valid),
+      .tx_ready    (tx_ready),
+      .tx_data     (tx_data),
+      .tx_first    (tx_first),
+      .tx_last     (tx_last),
+      .tx_fcs_gen  (tx_fcs_gen),
+      .tx_inport   (tx_inport),
+      .cfg_req     (cfg_req),
+      .cfg_we      (cfg_we),
+      .cfg_addr    (cfg_addr),
+      .cfg_wdata   (cfg_wdata),
+      .cfg_ack     (cfg_ack),
+      .cfg_rdata   (cfg_rdata),
+      .cfg_err     (cfg_err),
+      .irq_host_rx (irq_host_rx),
+      .irq_host_tx (irq_host_tx)
+  );
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR @%0d: %s", cyc, msg);
+    if (errors > 20) begin
+      $display("TEST FAILED: too many errors");
+      $fatal(1);
+    end
+  endtask
+
+  // IEEE 802.3 CRC-32, bit by bit, least significant bit first
+  function automatic logic [31:0] crc32(byte unsigned data[$]);
+    logic [31:0] crc = 32'hFFFF_FFFF;
+    foreach (data[i]) begin
+      for (int b = 0; b < 8; b++) begin
+        if (crc[0] ^ data[i][b]) crc = (crc >> 1) ^ 32'hEDB8_8320;
+        else crc = crc >> 1;
+      end
+    end
+    return ~crc;
+  endfunction
+
+  function automatic void append_fcs(ref byte unsigned frame[$]);
+    logic [31:0] fcs = crc32(frame);
+    for (int i = 0; i < 4; i++) frame.push_back(fcs[8*i+:8]);
+  endfunction
+
+  // Injected frames as seen on the writer stream
+  typedef struct {
+    byte unsigned bytes[$];
+    logic [14:0]  mask;
+    logic [2:0]   tclass;
+  } inj_t;
+
+  inj_t injected[$];
+  inj_t cur;
+  bit in_frame = 0;
+  int last_byte_cycle = -10;
+  int host_tx_irqs = 0;
+  int host_rx_irqs = 0;
+  int first_valid_cycle = -1;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (rx_valid) begin
+        if (first_valid_cycle < 0) first_valid_cycle = cyc;
+        if (rx_first) begin
+          if (in_frame) fail("rx_first inside a frame");
+          in_frame   = 1;
+          cur.bytes  = {};
+          cur.mask   = rx_dir_mask;
+          cur.tclass = rx_dir_class;
+        end else if (!in_frame) fail("byte outside a frame");
+        cur.bytes.push_back(rx_data);
+        last_byte_cycle = cyc;
+      end
+      if (in_frame && (rx_dir_mask !== cur.mask || rx_dir_class !== cur.tclass))
+        fail("direction changed within a frame");
+      if (rx_end) begin
+        if (rx_valid) fail("rx_end with a byte");
+        if (!in_frame) fail("rx_end outside a frame");
+        if (rx_status !== 5'd0) fail($sformatf("rx_status %0d on an injected frame", rx_status));
+        in_frame = 0;
+        injected.push_back(cur);
+      end
+      if (irq_host_tx) begin
+        host_tx_irqs++;
+        if (in_frame) fail("HOST_TX interrupt before the frame was handed over");
+      end
+      if (irq_host_rx) host_rx_irqs++;
+    end
+  end
+
+  // Register access
+  task automatic cfg_access(input bit we, input logic [11:0] addr, input logic [31:0] wdata,
+                            output logic [31:0] data, output bit err);
+    int guard = 0;
+    @(posedge clk);
+    #0.3;
+    cfg_req = 1'b1;
+    cfg_we = we;
+    cfg_addr = addr;
+    cfg_wdata = wdata;
+    @(posedge clk);
+    #0.3;
+    cfg_req = 1'b0;
+    while (1) begin
+      @(negedge clk);
+      if (cfg_ack) break;
+      if (++guard > 50) begin
+        fail($sformatf("no ack for %h", addr));
+        break;
+      end
+    end
+    data = cfg_rdata;
+    err  = cfg_err;
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data, input bit exp_err,
+                    input string what);
+    logic [31:0] unused;
+    bit err;
+    cfg_access(1, addr, data, unused, err);
+    if (err !== exp_err)
+      fail($sformatf("%s: write %h err %b, expected %b", what, addr, err, exp_err));
+  endtask
+
+  task automatic rd(input logic [11:0] addr, output logic [31:0] data);
+    bit err;
+    cfg_access(0, addr, 32'h0, data, err);
+    if (err) fail($sformatf("read %h returned an error", addr));
+  endtask
+
+  function automatic logic [31:0] ctrl_word(logic [14:0] mask, logic [2:0] tclass, int len);
+    return {12'(len), 1'b0, tclass, 1'b0, mask};
+  endfunction
+
+  // Software side of injection
+  task automatic write_frame(byte unsigned frame[$], logic [14:0] mask, logic [2:0] tclass);
+    int words = (frame.size() + 3) / 4;
+    logic [31:0] status;
+    wr(TX_CTRL, ctrl_word(mask, tclass, frame.size()), 0, "HOST_TX_CTRL");
+    rd(TX_STATUS, status);
+    if (status !== 32'h1) fail("HOST_TX_STATUS not busy after HOST_TX_CTRL");
+    for (int w = 0; w < words; w++) begin
+      logic [31:0] word = '0;
+      for (int b = 0; b < 4; b++) if (4 * w + b < frame.size()) word[8*b+:8] = frame[4*w+b];
+      // a stray HOST_TX_CTRL while loading is refused
+      if (w == words / 2 && $urandom_range(0, 3) == 0)
+        wr(TX_CTRL, ctrl_word(15'h7FFF, 3'd7, 100), 1, "CTRL while loading");
+      wr(TX_DATA, word, 0, "HOST_TX_DATA");
+    end
+  endtask
+
+  function automatic void random_frame(ref byte unsigned frame[$], input int len);
+    frame = {};
+    for (int i = 0; i < len; i++) frame.push_back(8'($urandom));
+  endfunction
+
+  task automatic wait_injected(int count);
+    int guard = 0;
+    while (injected.size() < count && guard < 20000) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (injected.size() < count) fail("injected frame never arrived");
+  endtask
+
+  task automatic check_injected(byte unsigned frame[$], logic [14:0] mask, logic [2:0] tclass,
+                                string what);
+    inj_t got;
+    byte unsigned exp[$];
+    logic [31:0] status;
+    exp = frame;
+    append_fcs(exp);
+    wait_injected(1);
+    if (injected.size() == 0) return;
+    got = injected.pop_front();
+    if (got.mask !== mask || got.tclass !== tclass)
+      fail($sformatf(
+           "%s: direction %h/%0d, expected %h/%0d", what, got.mask, got.tclass, mask, tclass));
+    if (got.bytes.size() != exp.size())
+      fail($sformatf("%s: %0d bytes, expected %0d", what, got.bytes.size(), exp.size()));
+    else
+      foreach (exp[i])
+        if (got.bytes[i] !== exp[i]) begin
+          fail($sformatf("%s: byte %0d is %h, expected %h", what, i, got.bytes[i], exp[i]));
+          break;
+        end
+    repeat (3) @(negedge clk);
+    rd(TX_STATUS, status);
+    if (status !== 32'h0) fail($sformatf("%s: HOST_TX_STATUS still busy", what));
+  endtask
+
+  // Reader stream: frames offered to the extraction buffer
+  typedef struct {
+    byte unsigned bytes[$];
+    logic [3:0]   inport;
+  } ext_t;
+
+  ext_t ext_queue[$];
+  int ext_taken_frames = 0;
+  int ext_pos = 0;
+  int gap_pct = 30;
+  bit ext_take;
+
+  always @(negedge clk) ext_take = tx_valid && tx_ready;
+
+  always @(posedge clk) begin
+    #0.2;
+    if (ext_take) begin
+      ext_pos++;
+      if (ext_pos == ext_queue[0].bytes.size()) begin
+        void'(ext_queue.pop_front());
+        ext_pos = 0;
+        ext_taken_frames++;
+      end
+      tx_valid = 1'b0;
+    end
+    ext_take = 0;
+    if (!tx_valid && ext_queue.size() != 0 && $urandom_range(0, 99) >= gap_pct) begin
+      tx_valid  = 1'b1;
+      tx_data   = ext_queue[0].bytes[ext_pos];
+      tx_first  = (ext_pos == 0);
+      tx_last   = (ext_pos == ext_queue[0].bytes.size() - 1);
+      tx_inport = ext_queue[0].inport;
+    end
+  end
+
+  // Software side of extraction; reads whole words and checks the zero fill past the end
+  task automatic read_extracted(ext_t exp, int read_words, string what);
+    logic [31:0] status;
+    logic [31:0] word;
+    int len = exp.bytes.size();
+    int guard = 0;
+    do begin
+      rd(RX_STATUS, status);
+      guard++;
+    end while (!status[0] && guard < 2000);
+    if (!status[0]) begin
+      fail({what, ": frame never became ready"});
+      return;
+    end
+    if (status[14:4] != len || status[19:16] != exp.inport || status[31:20] != 0 || status[3:1] != 0 || status[15] != 0)
+      fail($sformatf(
+           "%s: HOST_RX_STATUS %h, expected length %0d port %0d", what, status, len, exp.inport));
+    for (int w = 0; w < read_words; w++) begin
+      logic [31:0] exp_word = '0;
+      for (int b = 0; b < 4; b++) if (4 * w + b < len) exp_word[8*b+:8] = exp.bytes[4*w+b];
+      rd(RX_DATA, word);
+      if (word !== exp_word) begin
+        fail($sformatf("%s: word %0d is %h, expected %h", what, w, word, exp_word));
+        break;
+      end
+    end
+  endtask
+
+  task automatic make_ext(ref ext_t e, input int len, input logic [3:0] inport);
+    random_frame(e.bytes, len - 4);
+    append_fcs(e.bytes);
+    e.inport = inport;
+  endtask
+
+  byte unsigned frame[$];
+  logic [31:0] data;
+  bit err;
+
+  initial begin
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+
+    // Nothing is injected before the init walk ends
+    random_frame(frame, 60);
+    write_frame(frame, 15'h0003, 3'd5);
+    repeat (300) @(negedge clk);
+    if (first_valid_cycle >= 0) fail("frame injected before init_done");
+    if (tx_ready) fail("extraction ready before init_done");
+    init_done = 1'b1;
+    check_injected(frame, 15'h0003, 3'd5, "frame held for init");
+
+    // Register errors and read-only registers
+    wr(TX_STATUS, 32'h1, 1, "write HOST_TX_STATUS");
+    wr(RX_STATUS, 32'h1, 1, "write HOST_RX_STATUS");
+    wr(RX_DATA, 32'h1, 1, "write HOST_RX_DATA");
+    wr(12'h00C, 32'h1, 1, "write unmapped 0x00C");
+    wr(12'h01C, 32'h1, 1, "write unmapped 0x01C");
+    cfg_access(0, 12'h020, 32'h0, data, err);
+    if (!err) fail("read unmapped 0x020 without error");
+    cfg_access(0, 12'hFFC, 32'h0, data, err);
+    if (!err) fail("read unmapped 0xFFC without error");
+    wr(TX_DATA, 32'h1, 1, "HOST_TX_DATA without a frame");
+    wr(TX_CTRL, ctrl_word(15'h1, 3'd0, 59), 1, "length 59");
+    wr(TX_CTRL, ctrl_word(15'h1, 3'd0, 1519), 1, "length 1519");
+    wr(TX_CTRL, ctrl_word(15'h1, 3'd0, 0), 1, "length 0");
+    wr(TX_CTRL, 32'hFFFF_FFFF, 1, "length 4095");
+    rd(TX_STATUS, data);
+    if (data !== 32'h0) fail("refused HOST_TX_CTRL left the port busy");
+    if (injected.size() != 0) fail("a refused frame was injected");
+    rd(TX_CTRL, data);
+    rd(RX_POP, data);
+
+    // Injection of every length class
+    for (int i = 0; i < 12; i++) begin
+      automatic int lens[12] = '{60, 61, 62, 63, 64, 65, 127, 128, 129, 1514, 1517, 1518};
+      automatic logic [14:0] mask = 15'($urandom);
+      automatic logic [2:0] tclass = 3'($urandom);
+      random_frame(frame, lens[i]);
+      write_frame(frame, mask, tclass);
+      // one data word too many is refused once the frame is complete
+      if (i % 3 == 0) wr(TX_DATA, 32'hFFFF_FFFF, 1, "extra HOST_TX_DATA");
+      if (i % 3 == 1) wr(TX_CTRL, ctrl_word(15'h1, 3'd1, 64), 1, "CTRL while injecting");
+      check_injected(frame, mask, tclass, $sformatf("injected length %0d", lens[i]));
+    end
+    for (int n = 0; n < 20; n++) begin
+      automatic logic [14:0] mask = 15'($urandom);
+      automatic logic [ 2:0] tclass = 3'($urandom);
+      random_frame(frame, $urandom_range(60, 1518));
+      write_frame(frame, mask, tclass);
+      check_injected(frame, mask, tclass, $sformatf("random injection %0d", n));
+    end
+    repeat (5) @(negedge clk);
+    if (host_tx_irqs != 33) fail($sformatf("%0d HOST_TX interrupts for 33 frames", host_tx_irqs));
+
+    // Extraction: a frame waits in its queue while the buffer is full
+    begin
+      ext_t e1;
+      ext_t e2;
+      ext_t e3;
+      logic [31:0] status;
+      make_ext(e1, 64, 4'd3);
+      make_ext(e2, 1522, 4'd12);
+      make_ext(e3, 65, 4'd0);
+      ext_queue.push_back(e1);
+      ext_queue.push_back(e2);
+      ext_queue.push_back(e3);
+      read_extracted(e1, 18, "first extracted frame");
+      repeat (200) @(negedge clk);
+      if (ext_taken_frames != 1 || ext_pos != 0)
+        fail("second frame entered while the first waited");
+      if (tx_ready) fail("tx_ready high while a frame waits");
+      wr(RX_POP, 32'h0, 0, "HOST_RX_POP");
+      read_extracted(e2, 383, "1522-byte frame");
+      wr(RX_POP, 32'h0, 0, "HOST_RX_POP");
+      // pop in the middle of a frame discards the rest
+      read_extracted(e3, 5, "partly read frame");
+      wr(RX_POP, 32'h0, 0, "HOST_RX_POP");
+      repeat (10) @(negedge clk);
+      rd(RX_STATUS, status);
+      if (status[0]) fail("frame ready after the last pop");
+      rd(RX_DATA, data);
+      if (data !== 32'h0) fail("HOST_RX_DATA not 0 with no frame");
+    end
+    for (int n = 0; n < 25; n++) begin
+      automatic ext_t e;
+      make_ext(e, $urandom_range(64, 1522), 4'($urandom_range(0, 13)));
+      gap_pct = (n % 2) ? 0 : 60;
+      ext_queue.push_back(e);
+      read_extracted(e, (e.bytes.size() + 3) / 4 + 1, $sformatf("random extraction %0d", n));
+      if (crc32(e.bytes) != 32'h2144_DF1C) fail("test frame without a good FCS");
+      wr(RX_POP, 32'h0, 0, "HOST_RX_POP");
+    end
+    repeat (5) @(negedge clk);
+    if (host_rx_irqs != 28) fail($sformatf("%0d HOST_RX interrupts for 28 frames", host_rx_irqs));
+
+    if (errors == 0) begin
+      $display("TEST PASSED: host");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+  end
+
+  initial begin
+    #5ms;
+    $display("TEST FAILED: timeout");
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,237 @@
+/* Inconnu-TSN register map for software: byte addresses on the APB bus */
+
+#ifndef ICN_SWITCH_REGS_H
+#define ICN_SWITCH_REGS_H
+
+/* Ports */
+#define ICN_NUM_PORTS                 15u
+#define ICN_TRUNK_BASE                12u
+#define ICN_HOST_PORT                 14u
+
+/* Regions, selected by address bits 15:12 */
+#define ICN_RGN_GLOBAL                0x0u
+#define ICN_RGN_PORT                  0x1u
+#define ICN_RGN_MIB                   0x2u
+#define ICN_RGN_FDB                   0x3u
+#define ICN_RGN_VLAN                  0x4u
+#define ICN_RGN_BQM                   0x5u
+#define ICN_RGN_HOST                  0x6u
+#define ICN_RGN_TIME                  0x7u
+
+#define ICN_RGN_GLOBAL_BASE           0x0000u
+#define ICN_RGN_PORT_BASE             0x1000u
+#define ICN_RGN_MIB_BASE              0x2000u
+#define ICN_RGN_FDB_BASE              0x3000u
+#define ICN_RGN_VLAN_BASE             0x4000u
+#define ICN_RGN_BQM_BASE              0x5000u
+#define ICN_RGN_HOST_BASE             0x6000u
+#define ICN_RGN_TIME_BASE             0x7000u
+
+/* Global registers */
+#define ICN_REG_ID                    0x000u
+#define ICN_REG_VERSION               0x004u
+#define ICN_REG_STATUS                0x008u
+#define ICN_REG_SCRATCH               0x00Cu
+#define ICN_REG_IRQ_STATUS            0x010u
+#define ICN_REG_IRQ_ENABLE            0x014u
+#define ICN_REG_JABBER_LIMIT          0x020u
+#define ICN_REG_RX_TIMEOUT            0x024u
+#define ICN_REG_TX_STALL              0x028u
+#define ICN_REG_TX_MAX_BYTES          0x02Cu
+
+#define ICN_ID_VALUE                  0x49434E54u
+#define ICN_VERSION_VALUE             0x00010000u
+#define ICN_STATUS_INIT_DONE_MASK     0x00000001u
+
+/* The guard limits are 16 bits wide */
+#define ICN_JABBER_LIMIT_MASK         0x0000FFFFu
+#define ICN_RX_TIMEOUT_MASK           0x0000FFFFu
+#define ICN_TX_STALL_MASK             0x0000FFFFu
+#define ICN_TX_MAX_BYTES_MASK         0x0000FFFFu
+
+/* Interrupt status and enable: bit numbers and masks */
+#define ICN_IRQ_RX_CUTOFF             0u
+#define ICN_IRQ_TX_CUTOFF             1u
+#define ICN_IRQ_FDB_DONE              2u
+#define ICN_IRQ_HOST_RX               3u
+#define ICN_IRQ_HOST_TX               4u
+#define ICN_IRQ_PPS                   5u
+#define ICN_IRQ_LEARN_FULL            6u
+
+#define ICN_IRQ_RX_CUTOFF_MASK        0x01u
+#define ICN_IRQ_TX_CUTOFF_MASK        0x02u
+#define ICN_IRQ_FDB_DONE_MASK         0x04u
+#define ICN_IRQ_HOST_RX_MASK          0x08u
+#define ICN_IRQ_HOST_TX_MASK          0x10u
+#define ICN_IRQ_PPS_MASK              0x20u
+#define ICN_IRQ_LEARN_FULL_MASK       0x40u
+#define ICN_IRQ_ALL_MASK              0x7Fu
+
+/* Port registers: port p at ICN_RGN_PORT_BASE + p * ICN_REG_PORT_STRIDE */
+#define ICN_REG_PORT_STRIDE           0x040u
+#define ICN_REG_PORT_CTRL             0x000u
+#define ICN_REG_PORT_VLAN             0x004u
+#define ICN_REG_PORT_PCP_MAP          0x008u
+#define ICN_REG_PORT_STATUS           0x00Cu
+#define ICN_REG_PORT_REENABLE         0x010u
+
+#define ICN_PORT_CTRL_RX_ENABLE_MASK  0x00000001u
+#define ICN_PORT_CTRL_TX_ENABLE_MASK  0x00000002u
+#define ICN_PORT_VLAN_PVID_MASK       0x00000FFFu
+#define ICN_PORT_VLAN_PVID_SHIFT      0u
+#define ICN_PORT_VLAN_PCP_MASK        0x00007000u
+#define ICN_PORT_VLAN_PCP_SHIFT       12u
+#define ICN_PORT_PCP_MAP_CLASS_MASK   0x7u    /* class of PCP n at bits 3n+2:3n */
+#define ICN_PORT_PCP_MAP_CLASS_SHIFT  3u      /* shift per PCP value */
+#define ICN_PORT_STATUS_RX_CUT_MASK   0x00000001u
+#define ICN_PORT_STATUS_TX_CUT_MASK   0x00000002u
+#define ICN_PORT_STATUS_RX_RESET_MASK 0x00000004u
+#define ICN_PORT_STATUS_TX_RESET_MASK 0x00000008u
+#define ICN_PORT_REENABLE_RX_MASK     0x00000001u
+#define ICN_PORT_REENABLE_TX_MASK     0x00000002u
+
+/* Counters: counter c of port p at ICN_RGN_MIB_BASE + p * ICN_MIB_PORT_STRIDE + 4 * c */
+#define ICN_MIB_PORT_STRIDE           0x100u
+#define ICN_MIB_PORT_WORDS            64u
+#define ICN_MIB_RX_FRAMES             0u
+#define ICN_MIB_RX_OCTETS_LO          1u
+#define ICN_MIB_RX_OCTETS_HI          2u
+#define ICN_MIB_TX_FRAMES             3u
+#define ICN_MIB_TX_OCTETS_LO          4u
+#define ICN_MIB_TX_OCTETS_HI          5u
+#define ICN_MIB_TX_UNDERRUN           6u
+#define ICN_MIB_RX_CUTOFF             7u
+#define ICN_MIB_RX_REENABLE           8u
+#define ICN_MIB_TX_CUTOFF             9u
+#define ICN_MIB_TX_REENABLE           10u
+#define ICN_MIB_LEARN_FULL            11u
+#define ICN_MIB_DROP_BASE             32u     /* counter of drop reason r is 32 + r */
+
+/* Drop reason codes */
+#define ICN_RSN_OK                    0u
+#define ICN_RSN_FCS                   1u
+#define ICN_RSN_RUNT                  2u
+#define ICN_RSN_OVERSIZE              3u
+#define ICN_RSN_RX_ERROR              4u
+#define ICN_RSN_JABBER                5u
+#define ICN_RSN_RX_TIMEOUT            6u
+#define ICN_RSN_REASSEMBLY            7u
+#define ICN_RSN_RX_RESET              8u
+#define ICN_RSN_VLAN_INGRESS          9u
+#define ICN_RSN_NO_DEST               10u
+#define ICN_RSN_NO_BUFFER             11u
+#define ICN_RSN_ADMISSION             12u
+#define ICN_RSN_NO_DESC               13u
+#define ICN_RSN_MAX_SDU               14u
+#define ICN_RSN_BLOCKED               15u
+#define ICN_RSN_GATE_CLOSED           16u
+#define ICN_RSN_METER_RED             17u
+#define ICN_RSN_FRER_DUP              18u
+#define ICN_RSN_FRER_ROGUE            19u
+#define ICN_RSN_PORT_DOWN             20u
+#define ICN_RSN_RX_DISABLED           21u
+#define ICN_RSN_COUNT                 22u
+
+/* FDB */
+#define ICN_REG_FDB_MAC_LO            0x000u
+#define ICN_REG_FDB_MAC_HI            0x004u
+#define ICN_REG_FDB_PORTS             0x008u
+#define ICN_REG_FDB_CMD               0x00Cu
+#define ICN_REG_FDB_STATUS            0x010u
+#define ICN_REG_FDB_AGE_TIME          0x014u
+
+#define ICN_FDB_MAC_HI_MAC_MASK       0x0000FFFFu
+#define ICN_FDB_MAC_HI_VID_MASK       0x0FFF0000u
+#define ICN_FDB_MAC_HI_VID_SHIFT      16u
+#define ICN_FDB_PORTS_PORTS_MASK      0x00007FFFu
+#define ICN_FDB_PORTS_VALID_MASK      0x10000000u
+#define ICN_FDB_PORTS_AGE_MASK        0x60000000u
+#define ICN_FDB_PORTS_AGE_SHIFT       29u
+#define ICN_FDB_PORTS_STATIC_MASK     0x80000000u
+#define ICN_FDB_CMD_OP_MASK           0x0000000Fu
+#define ICN_FDB_CMD_INDEX_MASK        0x07FF0000u
+#define ICN_FDB_CMD_INDEX_SHIFT       16u
+#define ICN_FDB_STATUS_BUSY_MASK      0x00000001u
+#define ICN_FDB_STATUS_FOUND_MASK     0x00000002u
+#define ICN_FDB_STATUS_FULL_MASK      0x00000004u
+
+#define ICN_FDB_OP_LOOKUP             1u
+#define ICN_FDB_OP_WRITE              2u
+#define ICN_FDB_OP_DELETE             3u
+#define ICN_FDB_OP_READ               4u
+#define ICN_FDB_OP_FLUSH              5u
+
+/* VLAN table */
+#define ICN_REG_VLAN_VID              0x000u
+#define ICN_REG_VLAN_MEMBERS          0x004u
+#define ICN_REG_VLAN_UNTAGGED         0x008u
+#define ICN_REG_VLAN_CMD              0x00Cu
+
+#define ICN_VLAN_VID_MASK             0x00000FFFu
+#define ICN_VLAN_MEMBERS_PORTS_MASK   0x00007FFFu
+#define ICN_VLAN_MEMBERS_LEARN_MASK   0x80000000u
+#define ICN_VLAN_UNTAGGED_PORTS_MASK  0x00007FFFu
+#define ICN_VLAN_CMD_READ             1u
+#define ICN_VLAN_CMD_WRITE            2u
+
+/* Buffer and queues */
+#define ICN_REG_BQM_FREE_CELLS        0x000u
+#define ICN_REG_BQM_FREE_DESC         0x004u
+#define ICN_REG_BQM_CELL_RESERVE      0x008u
+#define ICN_REG_BQM_DESC_RESERVE      0x00Cu
+#define ICN_REG_BQM_FRAME_LIMIT       0x010u
+#define ICN_REG_BQM_CLASS_LIMIT       0x020u  /* class c at + 4 * c */
+#define ICN_REG_BQM_QUEUE_DEPTH       0x400u  /* queue 8 * port + class at + 4 * queue */
+
+#define ICN_BQM_DESC_RESERVE_COUNT_MASK    0x00000FFFu
+#define ICN_BQM_DESC_RESERVE_CLASSES_MASK  0x00FF0000u
+#define ICN_BQM_DESC_RESERVE_CLASSES_SHIFT 16u
+#define ICN_BQM_QUEUE_DEPTH_CELLS_MASK     0x00000FFFu
+#define ICN_BQM_QUEUE_DEPTH_FRAMES_MASK    0x0FFF0000u
+#define ICN_BQM_QUEUE_DEPTH_FRAMES_SHIFT   16u
+
+/* Host port */
+#define ICN_REG_HOST_TX_CTRL          0x000u
+#define ICN_REG_HOST_TX_DATA          0x004u
+#define ICN_REG_HOST_TX_STATUS        0x008u
+#define ICN_REG_HOST_RX_STATUS        0x010u
+#define ICN_REG_HOST_RX_DATA          0x014u
+#define ICN_REG_HOST_RX_POP           0x018u
+
+#define ICN_HOST_TX_CTRL_PORTS_MASK   0x00007FFFu
+#define ICN_HOST_TX_CTRL_CLASS_MASK   0x00070000u
+#define ICN_HOST_TX_CTRL_CLASS_SHIFT  16u
+#define ICN_HOST_TX_CTRL_LEN_MASK     0xFFF00000u
+#define ICN_HOST_TX_CTRL_LEN_SHIFT    20u
+#define ICN_HOST_TX_LEN_MIN           60u     /* bytes without FCS */
+#define ICN_HOST_TX_LEN_MAX           1518u
+#define ICN_HOST_TX_STATUS_BUSY_MASK  0x00000001u
+#define ICN_HOST_RX_STATUS_READY_MASK 0x00000001u
+#define ICN_HOST_RX_STATUS_LEN_MASK   0x00007FF0u
+#define ICN_HOST_RX_STATUS_LEN_SHIFT  4u
+#define ICN_HOST_RX_STATUS_PORT_MASK  0x000F0000u
+#define ICN_HOST_RX_STATUS_PORT_SHIFT 16u
+
+/* PTP clock */
+#define ICN_REG_TIME_SEC_HI           0x000u
+#define ICN_REG_TIME_SEC_LO           0x004u
+#define ICN_REG_TIME_NS               0x008u
+#define ICN_REG_TIME_INCR_NS          0x00Cu
+#define ICN_REG_TIME_INCR_FRAC        0x010u
+#define ICN_REG_TIME_OFFSET           0x014u
+#define ICN_REG_TIME_CMD              0x018u
+#define ICN_REG_TIME_PPS_WIDTH        0x01Cu
+#define ICN_REG_TIME_SET_SEC_HI       0x020u
+#define ICN_REG_TIME_SET_SEC_LO       0x024u
+#define ICN_REG_TIME_SET_NS           0x028u
+
+#define ICN_TIME_SEC_HI_MASK          0x0000FFFFu
+#define ICN_TIME_NS_MASK              0x3FFFFFFFu  /* set values must stay below 10^9 */
+#define ICN_TIME_INCR_NS_MASK         0x000000FFu
+#define ICN_TIME_NS_PER_SEC           1000000000u
+#define ICN_TIME_OFFSET_LIMIT         999999999u   /* largest offset magnitude */
+#define ICN_TIME_CMD_CAPTURE_MASK     0x00000001u
+#define ICN_TIME_CMD_SET_MASK         0x00000002u
+#define ICN_TIME_CMD_ADD_MASK         0x00000004u
+
+#endif /* ICN_SWITCH_REGS_H */
