@@ -8,6 +8,7 @@ JOBS      ?= $(shell nproc)
 PYTHON    ?= python3
 
 RTL_F     := rtl/icn_switch.f
+MODELS_F  := rtl/sim_models.f
 SVA_F     := dv/sva/sva.f
 UNITS     := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS := $(shell sed -e 's/#.*//' dv/tests/top_tests.txt 2>/dev/null)
@@ -16,16 +17,17 @@ VFLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-sty
              --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 LINT_WAIVE := -Wno-DECLFILENAME
 
-.PHONY: all lint elab test unit top mutants clean
+.PHONY: all lint elab test unit top mutants reg-header clean
 
 all: lint elab test
 
 # Lint: full build and the layout configuration
 lint:
-	$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -f $(RTL_F) --top-module icn_switch
-	$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -f $(RTL_F) --top-module icn_switch -GNUM_SPUR=4 -GNUM_TRUNK=1
-	$(SLANG) -f $(RTL_F) --top icn_switch
-	$(SLANG) -f $(RTL_F) --top icn_switch -G NUM_SPUR=4 -G NUM_TRUNK=1
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -f $(RTL_F) -f $(MODELS_F) --top-module icn_switch
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -f $(RTL_F) -f $(MODELS_F) --top-module icn_switch \
+	    -GNUM_SPUR=4 -GNUM_TRUNK=1
+	$(SLANG) -f $(RTL_F) -f $(MODELS_F) --top icn_switch
+	$(SLANG) -f $(RTL_F) -f $(MODELS_F) --top icn_switch -G NUM_SPUR=4 -G NUM_TRUNK=1
 
 # Elaboration: latches, loops, undriven and multiply driven nets
 elab:
@@ -45,6 +47,10 @@ unit-%: build-unit-%
 	cd $(BUILD)/unit/$* && ./tb_$* +verilator+rand+reset+2 +verilator+seed+1 > run.log 2>&1; \
 	    rc=$$?; tail -5 run.log; grep -q '^TEST PASSED' run.log && [ $$rc -eq 0 ]
 
+# Software register header against the RTL's localparams
+reg-header:
+	$(PYTHON) dv/scripts/check_reg_header.py
+
 # Planted faults from dv/mutants/mutants.tsv, each on a copy of the tree
 mutants:
 	BUILD=$(abspath $(BUILD)) PYTHON=$(PYTHON) dv/mutants/run.sh
@@ -53,7 +59,7 @@ unit: $(addprefix unit-,$(UNITS))
 
 # Every unit and top-level test runs; a test named in dv/tests/known_issues.txt may fail
 # without failing the target, and the summary line counts it as a known failure.
-TESTS = model-test $(addprefix unit-,$(UNITS)) $(addprefix top-,$(TOP_TESTS))
+TESTS = model-test reg-header $(addprefix unit-,$(UNITS)) $(addprefix top-,$(TOP_TESTS))
 
 test:
 	@mkdir -p $(BUILD); pass=0; fail=0; known=0; failed=""; \
