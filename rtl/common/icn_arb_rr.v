@@ -14,11 +14,13 @@ module icn_arb_rr #(
 );
 
   reg [N-1:0] arb_mask_q;
+  reg [N-1:0] arb_mask_next;
 
-  // requests at or above the pointer win first
+  // requests above the last winner come first
   wire [N-1:0] arb_req_masked = req & arb_mask_q;
   wire [N-1:0] arb_req_pick = (|arb_req_masked) ? arb_req_masked : req;
 
+  // lowest picked index wins
   integer i;
   always @(*) begin
     grant     = {N{1'b0}};
@@ -34,10 +36,16 @@ module icn_arb_rr #(
 
   assign grant_valid = |req;
 
-  // next pointer: every index above the winner
+  // next mask: every index above the winner
+  integer j;
+  always @(*) begin
+    arb_mask_next = {N{1'b0}};
+    for (j = 1; j < N; j = j + 1) arb_mask_next[j] = arb_mask_next[j-1] | grant[j-1];
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) arb_mask_q <= {N{1'b1}};
-    else if (advance && grant_valid) arb_mask_q <= ~((grant << 1) - {{(N - 1) {1'b0}}, 1'b1}) & ~grant;
+    else if (advance && grant_valid) arb_mask_q <= arb_mask_next;
   end
 
 endmodule

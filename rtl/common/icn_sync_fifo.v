@@ -1,9 +1,9 @@
 // Synchronous FIFO with valid/ready on both sides
 
 module icn_sync_fifo #(
-    parameter WIDTH   = 8,
-    parameter DEPTH   = 4,
-    parameter PTR_W   = 2
+    parameter WIDTH = 8,
+    parameter DEPTH = 4,
+    parameter PTR_W = 2
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -16,32 +16,46 @@ module icn_sync_fifo #(
     output reg  [  PTR_W:0] count
 );
 
-  reg [WIDTH-1:0] fifo_mem_q[0:DEPTH-1];
-  reg [PTR_W-1:0] fifo_wr_ptr_q;
-  reg [PTR_W-1:0] fifo_rd_ptr_q;
+  localparam [PTR_W-1:0] PTR_ONE = 1;
+  localparam [PTR_W:0] COUNT_ONE = 1;
+  localparam [PTR_W:0] FIFO_FULL = DEPTH[PTR_W:0];
+  localparam [PTR_W-1:0] FIFO_LAST = FIFO_FULL[PTR_W-1:0] - PTR_ONE;
 
-  wire fifo_push = wr_valid && wr_ready;
-  wire fifo_pop = rd_valid && rd_ready;
+  reg  [WIDTH-1:0] fifo_mem_q                       [0:DEPTH-1];
+  reg  [PTR_W-1:0] fifo_wr_ptr_q;
+  reg  [PTR_W-1:0] fifo_rd_ptr_q;
 
-  assign wr_ready = (count != DEPTH[PTR_W:0]);
+  wire             fifo_push = wr_valid && wr_ready;
+  wire             fifo_pop = rd_valid && rd_ready;
+
+  assign wr_ready = (count != FIFO_FULL);
   assign rd_valid = (count != {(PTR_W + 1) {1'b0}});
   assign rd_data  = fifo_mem_q[fifo_rd_ptr_q];
 
+  // storage
   always @(posedge clk) begin
     if (fifo_push) fifo_mem_q[fifo_wr_ptr_q] <= wr_data;
   end
 
+  // pointers and count
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fifo_wr_ptr_q <= {PTR_W{1'b0}};
       fifo_rd_ptr_q <= {PTR_W{1'b0}};
       count         <= {(PTR_W + 1) {1'b0}};
     end else begin
-      if (fifo_push)
-        fifo_wr_ptr_q <= (fifo_wr_ptr_q == DEPTH[PTR_W-1:0] - 1'b1) ? {PTR_W{1'b0}} : fifo_wr_ptr_q + 1'b1;
-      if (fifo_pop)
-        fifo_rd_ptr_q <= (fifo_rd_ptr_q == DEPTH[PTR_W-1:0] - 1'b1) ? {PTR_W{1'b0}} : fifo_rd_ptr_q + 1'b1;
-      count <= count + {{PTR_W{1'b0}}, fifo_push} - {{PTR_W{1'b0}}, fifo_pop};
+      if (fifo_push) begin
+        if (fifo_wr_ptr_q == FIFO_LAST) fifo_wr_ptr_q <= {PTR_W{1'b0}};
+        else fifo_wr_ptr_q <= fifo_wr_ptr_q + PTR_ONE;
+      end
+
+      if (fifo_pop) begin
+        if (fifo_rd_ptr_q == FIFO_LAST) fifo_rd_ptr_q <= {PTR_W{1'b0}};
+        else fifo_rd_ptr_q <= fifo_rd_ptr_q + PTR_ONE;
+      end
+
+      if (fifo_push && !fifo_pop) count <= count + COUNT_ONE;
+      else if (fifo_pop && !fifo_push) count <= count - COUNT_ONE;
     end
   end
 

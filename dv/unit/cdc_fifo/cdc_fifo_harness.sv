@@ -1,0 +1,293 @@
+// One icn_cdc_fifo under random traffic, resets and flushes, with its own clocks
+
+`timescale 1ps / 1ps
+
+module cdc_fifo_harness #(
+    parameter int          PTR_W      = 3,
+    parameter int          WR_HALF_PS = 1250,
+    parameter int          RD_HALF_PS = 1250,
+    parameter int unsigned SEED       = 1,
+    parameter int          EVENTS     = 24
+) (
+    output bit done,
+    output int errors,
+    output int transfers
+);
+
+  localparam int WIDTH = 16;
+  localparam int DEPTH = 1 << PTR_W;
+  localparam int SLOW_PS = 2 * ((WR_HALF_PS > RD_HALF_PS) ? WR_HALF_PS : RD_HALF_PS);
+
+  // DUT
+  bit wr_clk;
+  bit rd_clk;
+  logic wr_rst_n;
+  logic rd_rst_n;
+  logic wr_flush;
+  logic rd_flush;
+  logic wr_en;
+  logic rd_en;
+  logic [WIDTH-1:0] wr_data;
+  logic [WIDTH-1:0] rd_data;
+  logic wr_full;
+  logic rd_empty;
+  logic [PTR_W:0] wr_level;
+  logic [PTR_W:0] rd_level;
+  logic wr_in_reset;
+  logic rd_in_reset;
+
+  icn_cdc_fifo #(
+      .WIDTH(WIDTH),
+      .PTR_W(PTR_W)
+  ) u_dut (
+      .wr_clk     (wr_clk),
+      .wr_rst_n   (wr_rst_n),
+      .wr_flush   (wr_flush),
+      .wr_en      (wr_en),
+      .wr_data    (wr_data),
+      .wr_full    (wr_full),
+      .wr_level   (wr_level),
+      .wr_in_reset(wr_in_reset),
+      .rd_clk     (rd_clk),
+      .rd_rst_n   (rd_rst_n),
+      .rd_flush   (rd_flush),
+      .rd_en      (rd_en),
+      .rd_data    (rd_data),
+      .rd_empty   (rd_empty),
+      .rd_level   (rd_level),
+      .rd_in_reset(rd_in_reset)
+  );
+
+  // Random numbers, xorshift so every harness has its own stream
+  int unsigned rng_state = SEED * 32'h9E3779B9 + 32'h1234567;
+
+  function automatic int unsigned rnd(int unsigned range);
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state % range;
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    $display("[%0t] %m: %s", $time, msg);
+  endtask
+
+  // Clocks with a random phase
+  int rd_phase_ps;
+  initial begin
+    rd_phase_ps = 1 + int'(rnd(2 * RD_HALF_PS));
+    forever #(WR_HALF_PS) wr_clk = ~wr_clk;
+  end
+  initial begin
+    #(rd_phase_ps);
+    forever #(RD_HALF_PS) rd_clk = ~rd_clk;
+  end
+
+  // Traffic
+  int push_pct = 50;
+  int pop_pct = 50;
+  bit traffic_on = 1'b1;
+  bit draining = 1'b0;
+  logic [WIDTH-1:0] next_data = '0;
+
+  always @(negedge wr_clk) begin
+    wr_en   <= traffic_on && (int'(rnd(100)) < push_pct);
+    wr_data <= next_data;
+  end
+
+  always @(negedge rd_clk) rd_en <= draining || (int'(rnd(100)) < pop_pct);
+
+  // Scoreboard
+  logic [WIDTH-1:0] model_q[$];
+  bit wr_in_reset_prev = 1'b1;
+  bit rd_seen_in_episode;
+  int first_cycle_pushes;
+  int episodes;
+  bit checks_on = 1'b0;
+  bit wr_started = 1'b0;
+  bit rd_started = 1'b0;
+
+  always @(posedge wr_clk) begin
+    // Every entry still queued when the write half leaves reset was discarded by the episode.
+    if (wr_in_reset_prev && !wr_in_reset) model_q.delete();
+
+    if (wr_started) begin
+      if (!wr_in_reset && !rd_in_reset && int'(wr_level) < model_q.size())
+        fail($sformatf("wr_level %0d below occupancy %0d", wr_level, model_q.size()));
+      if (int'(wr_level) > DEPTH) fail("wr_level above depth");
+      if (!wr_in_reset && wr_full != (int'(wr_level) == DEPTH))
+        fail("wr_full disagrees with wr_level");
+    end
+
+    if (wr_en && !wr_full) begin
+      if (wr_in_reset) fail("push accepted while the write half is in reset");
+      if (wr_in_reset_prev) first_cycle_pushes++;
+      model_q.push_back(wr_data);
+      next_data <= wr_data + 1'b1;
+      transfers++;
+    end
+
+    if (wr_in_reset) wr_started <= 1'b1;
+
+    wr_in_reset_prev <= wr_in_reset;
+  end
+
+  always @(posedge rd_clk) begin
+    if (rd_started && !rd_in_reset && int'(rd_level) > model_q.size())
+      fail($sformatf("rd_level %0d above occupancy %0d", rd_level, model_q.size()));
+    if (rd_in_reset) rd_started <= 1'b1;
+
+    if (rd_en && !rd_empty) begin
+      if (rd_in_reset) fail("pop while the read half is in reset");
+      if (model_q.size() == 0) fail($sformatf("popped %h with nothing expected", rd_data));
+      else begin
+        logic [WIDTH-1:0] expected;
+        expected = model_q.pop_front();
+        if (rd_data !== expected) fail($sformatf("popped %h, expected %h", rd_data, expected));
+      end
+    end
+  end
+
+  // Episode order: the read half takes part in every episode and leaves before the write half
+  always @(negedge rd_in_reset) begin
+    if (checks_on && !wr_in_reset) fail("read half left reset before the write half");
+  end
+
+  always @(posedge wr_clk) begin
+    if (!wr_in_reset_prev && wr_in_reset) rd_seen_in_episode <= rd_in_reset;
+    else if (wr_in_reset && rd_in_reset) rd_seen_in_episode <= 1'b1;
+
+    if (wr_started && wr_in_reset_prev && !wr_in_reset) begin
+      episodes++;
+      if (!rd_seen_in_episode) fail("write half left reset without the read half taking part");
+    end
+  end
+
+  always @(posedge rd_clk) if (wr_in_reset && rd_in_reset) rd_seen_in_episode <= 1'b1;
+
+  int wr_reset_rises;
+  int rd_reset_rises;
+
+  always @(posedge wr_in_reset) wr_reset_rises++;
+  always @(posedge rd_in_reset) rd_reset_rises++;
+
+  // Reset and flush events
+  task automatic raw_reset(bit write_side);
+    int hold_ps;
+    hold_ps = (4 + int'(rnd(12))) * SLOW_PS + int'(rnd(SLOW_PS));
+    if (write_side) wr_rst_n = 1'b0;
+    else rd_rst_n = 1'b0;
+    #(hold_ps);
+    if (write_side) wr_rst_n = 1'b1;
+    else rd_rst_n = 1'b1;
+  endtask
+
+  task automatic flush(bit write_side);
+    int cycles;
+    cycles = 1 + int'(rnd(4));
+    if (write_side) begin
+      @(negedge wr_clk) wr_flush <= 1'b1;
+      repeat (cycles) @(negedge wr_clk);
+      wr_flush <= 1'b0;
+    end else begin
+      @(negedge rd_clk) rd_flush <= 1'b1;
+      repeat (cycles) @(negedge rd_clk);
+      rd_flush <= 1'b0;
+    end
+  endtask
+
+  task automatic one_cause(int kind);
+    case (kind)
+      0: raw_reset(1'b1);
+      1: raw_reset(1'b0);
+      2: flush(1'b1);
+      default: flush(1'b0);
+    endcase
+  endtask
+
+  task automatic wait_settled();
+    int waited;
+    waited = 0;
+    while ((wr_in_reset || rd_in_reset) && waited < 40) begin
+      #(SLOW_PS);
+      waited++;
+    end
+    if (wr_in_reset || rd_in_reset)
+      fail("halves still in reset 40 slow cycles after the last cause");
+  endtask
+
+  task automatic pick_traffic();
+    int mode;
+    mode = int'(rnd(4));
+    push_pct = (mode == 0) ? 100 : 10 + int'(rnd(90));
+    pop_pct = (mode == 1) ? 100 : 10 + int'(rnd(90));
+  endtask
+
+  // Both resets fall after time zero, so the asynchronous resets see an edge.
+  initial begin
+    wr_rst_n = 1'b1;
+    rd_rst_n = 1'b1;
+    wr_flush = 1'b0;
+    rd_flush = 1'b0;
+    #1;
+    wr_rst_n = 1'b0;
+    rd_rst_n = 1'b0;
+    #1;
+    checks_on = 1'b1;
+    #(3 * SLOW_PS + int'(rnd(SLOW_PS)));
+    wr_rst_n = 1'b1;
+    #(int'(rnd(2 * SLOW_PS)));
+    rd_rst_n = 1'b1;
+    wait_settled();
+
+    for (int e = 0; e < EVENTS; e++) begin
+      int wr_rises_before;
+      int rd_rises_before;
+      pick_traffic();
+      #((10 + int'(rnd(60))) * SLOW_PS + int'(rnd(SLOW_PS)));
+      // every fourth event overlaps a second cause with the first
+      if (e % 4 == 3) begin
+        int first_kind;
+        int second_kind;
+        int offset_ps;
+        first_kind = int'(rnd(4));
+        second_kind = int'(rnd(4));
+        offset_ps = int'(rnd(4 * SLOW_PS));
+        wr_rises_before = wr_reset_rises;
+        rd_rises_before = rd_reset_rises;
+        fork
+          one_cause(first_kind);
+          begin
+            #(offset_ps);
+            one_cause(second_kind);
+          end
+        join
+      end else begin
+        wr_rises_before = wr_reset_rises;
+        rd_rises_before = rd_reset_rises;
+        one_cause(e % 4);
+      end
+      wait_settled();
+      if (wr_reset_rises == wr_rises_before || rd_reset_rises == rd_rises_before)
+        fail("a reset or flush did not take both halves through reset");
+    end
+
+    // quiet traffic, then drain
+    pick_traffic();
+    #(40 * SLOW_PS);
+    traffic_on = 1'b0;
+    #(4 * SLOW_PS);
+    draining = 1'b1;
+    #((DEPTH + 8) * SLOW_PS);
+    if (model_q.size() != 0) fail($sformatf("%0d entries never arrived", model_q.size()));
+    if (!rd_empty) fail("FIFO not empty after draining");
+    if (first_cycle_pushes == 0) fail("no push on the first cycle after a reset");
+    if (episodes < EVENTS)
+      fail($sformatf("only %0d reset episodes for %0d causes", episodes, EVENTS));
+    $display("%m: %0d transfers, %0d episodes, %0d first-cycle pushes, %0d errors", transfers,
+             episodes, first_cycle_pushes, errors);
+    done = 1'b1;
+  end
+
+endmodule
