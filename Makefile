@@ -17,7 +17,7 @@ VFLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-sty
              --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 LINT_WAIVE := -Wno-DECLFILENAME
 
-.PHONY: all lint elab test unit top mutants reg-header clean
+.PHONY: all lint elab test unit top mutants reg-header model clean
 
 all: lint elab test
 
@@ -46,6 +46,19 @@ build-unit-%:
 unit-%: build-unit-%
 	cd $(BUILD)/unit/$* && ./tb_$* +verilator+rand+reset+2 +verilator+seed+1 > run.log 2>&1; \
 	    rc=$$?; tail -5 run.log; grep -q '^TEST PASSED' run.log && [ $$rc -eq 0 ]
+
+# Murphi models, run outside CI; a run past five minutes fails
+MODELS := merge_link frer_pipeline
+
+model: $(addprefix model-,$(MODELS))
+
+model-%:
+	@mkdir -p $(BUILD)/model
+	rumur --deadlock-detection off --output $(BUILD)/model/$*.c dv/model_check/$*.m
+	cc -O2 -mcx16 -o $(BUILD)/model/$* $(BUILD)/model/$*.c -lpthread
+	timeout 300 $(BUILD)/model/$* > $(BUILD)/model/$*.log 2>&1 \
+	    || (grep -v 'thread\|constraints' $(BUILD)/model/$*.log | tail -40; exit 1)
+	@grep -h 'No error found\|states,' $(BUILD)/model/$*.log
 
 # Software register header against the RTL's localparams
 reg-header:

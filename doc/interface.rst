@@ -222,6 +222,24 @@ are fixed now, because tests and the reference model depend on them:
    event is dropped, hold is released, every gate opens, and the list waits for a new base time
    from software.
 
+Frame preemption
+----------------
+
+The MAC merge sublayer is not built yet, and every frame is sent and received by the express
+MAC. The link protocol was model-checked ahead of the RTL, and these rules follow from it:
+
+#. A respond to a verify goes out between frames, never inside a preemptable frame, so the
+   verify timer must exceed the round trip plus one maximum preemptable frame (1.23 ms on a
+   spur).
+#. A start fragment that arrives while a frame is open aborts the open frame, counted as
+   ``REASSEMBLY``, and opens the new frame.
+#. A continuation fragment is accepted only when both its frame count and its fragment count
+   match. A damaged start fragment aborts an open frame.
+#. The receiver accepts SMD-S and SMD-C whatever its own verify state, and ignores a respond
+   received outside verify.
+#. A frame whose final fragment was lost stays open until the next start fragment or a
+   receive reset, and is then counted as ``REASSEMBLY``. It is never delivered.
+
 Drop reasons
 ------------
 
@@ -308,7 +326,11 @@ reset. The frame in progress is abandoned and the port is down, with its queues 
 watchdog cut-off, until the reset ends. The next frame queued after the release is sent whole.
 
 Each line FIFO half stays in reset until both of its halves are out of reset, so no entry is
-written into a FIFO whose other side is in reset.
+written into a FIFO whose other side is in reset. The write half sees a reset of the read half a
+few cycles of its own clock late, and entries it pushes in that window are discarded and never
+read. A domain reset must be held for at least four cycles of the other half's clock while that
+clock runs. The core reset meets this for every line clock by a wide margin only if it is held
+for at least 1.6 us, four spur clock cycles.
 
 Host port
 ---------

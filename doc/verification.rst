@@ -1,0 +1,202 @@
+Verification
+============
+
+The switch is checked at three levels. Each hard unit has its own testbench with a behavioural
+model of its neighbours. The whole switch runs under a SystemVerilog testbench with
+bus-functional models of the PHYs and the APB master, scored by a transaction-level C reference
+model. The merge link protocol and the FRER recovery pipeline were model-checked in Murphi ahead
+of their RTL. The reference model and the top-level tests were written from the interface
+specification, by people who had not read the RTL bodies.
+
+Every test runs on a fixed seed, from random initial state (``+verilator+rand+reset+2``), with
+the bound SVA checkers of ``dv/sva`` enabled. ``make test`` runs them all and ends with the line
+``N passed, N failed``.
+
+Reference model
+---------------
+
+``dv/model`` holds the reference model, called over DPI-C. It takes every frame put on a wire
+with its start and end time, every register access, and port events (line resets, stopped
+clocks). It predicts each egress frame with its exact bytes after editing, its class and its
+latest start on an idle port, or the frame's drop and its reason. The testbench hands it every
+captured egress frame, which must match an expected copy bit for bit, in order within its port
+and class. At the end of a test every counter is read over APB and reconciled, so that every
+input copy is accounted for exactly once: delivered, or counted under one reason.
+
+The model is timing-aware where the specification leaves a window. A header lookup may happen
+up to 2 us after the frame's 64th byte, and a learn may take effect up to 2 us after the frame's
+end. Where a lookup falls inside the window of a learn or an aging pass, both outcomes are
+accepted. Queue occupancy is not modelled, so copies refused for congestion (``ADMISSION``,
+``NO_DESC``, ``NO_BUFFER``) are accepted wherever the DUT counts them, as long as the totals
+reconcile. The model does not predict transmit watchdog timing, interrupt status, the PTP clock,
+queue depths or free counts. Those are checked by directed tests.
+
+``make model-test`` runs the model's own test (``dv/model/test_model.c``) on cases whose expected
+values were worked out by hand from the specification.
+
+Test frames are built with scapy by ``dv/tests/cases/gen_cases.py`` and written as pcap files at
+test time. Egress captures are written as pcap, decoded by tshark and their FCS checked with
+zlib's crc32 (``dv/scripts/check_egress.py``).
+
+Unit tests
+----------
+
+=================  ===========================================================================
+Test               What it checks
+=================  ===========================================================================
+``unit-common``    CRC-32 at 4 and 8 bits against a table model, round-robin arbiter against a
+                   reference, synchronous FIFO, RAM wrappers in six shapes
+``unit-cdc_fifo``  seven FIFOs at different clock ratios with random traffic, resets and flushes
+                   of either side alone, order, loss and duplication, nothing crossing in reset,
+                   the first transfer after each reset
+``unit-writer``    1,500 frames of 1 to 1,600 bytes at every pace, cell boundaries, allocator
+                   running dry at the start and in mid-frame, header done before and after the
+                   end, buffer contents and cell chains
+``unit-reader``    dequeue, prefetch, release, every editing case, MAC back-pressure, a trunk at
+                   line rate under late buffer grants, the host port unedited
+``unit-sched``     strict priority, express and preemptable split, hold, port down
+``unit-fdb``       hash collisions, full buckets, static entries, concurrent learns of one
+                   address, station moves, aging, every software command and commands racing
+                   learns, lookups in order, full table dumps against a model
+``unit-hdr``       parsing of tags, priority tags, trap and PTP, membership, receive disabled,
+                   host posts, throughput of one frame every 8 cycles
+``unit-fe``        drop counting, learning only from good frames, port down, admission results
+``unit-regs``      every register with its reset value, pslverr cases, W1C against events in
+                   every cycle, interrupts, an access in the first cycle after reset
+``unit-mib``       random events from 17 sources, same-counter forwarding, octet carries, the
+                   high-word latch
+``unit-time``      the PTP clock cycle by cycle against a model at four rates, set, capture,
+                   offsets across second boundaries, 1PPS edge and width
+``unit-host``      injection at edge lengths with FCS, extraction with back-pressure, pslverr
+                   cases
+=================  ===========================================================================
+
+Model checking
+--------------
+
+Two Murphi models in ``dv/model_check`` run with rumur under ``make model``, outside CI. A run
+passes when the verifier finds no error, every cover point is hit and the liveness property
+holds. Both finish in well under a minute on eight threads.
+
+Merge link
+~~~~~~~~~~
+
+``merge_link.m`` holds two link partners' MAC merge sublayers. Both run verify and respond.
+Partner A sends express and preemptable frames to partner B over a link that holds two messages
+per direction and can drop or corrupt the message at its head. B reassembles. Every fragment
+carries its frame and units as ghost data that only the checks read. The receiver makes one
+explicit decision for each message kind in each state, and a pairing without one stops the run.
+
+The model checks that no frame is delivered twice or out of order, and that a delivered
+preemptable frame holds exactly its own units. It also checks that a clean link delivers every
+frame and completes both verifications, that one fault costs at most one frame, and that a lost
+frame was either counted by the receiver or dropped whole by the link. From every state, the
+traffic and both verifications must still be able to finish.
+
+The model sends 3 preemptable frames of 3 units with a minimum fragment of 1 unit, plus 2
+express frames. The verify limit is 2 and a run has at most 2 faults. The frame count starts at
+a free value, so it wraps within a run. The model leaves out data from B to A, hold and release,
+``addFragSize`` above 0, link restart, the fragment count wrap (a frame has at most two
+continuations) and any receive timeout. A CRC is taken to catch every corruption, and a damaged
+SMD is never read as another valid one.
+
+The decisions the model forced are in the interface specification under "Frame preemption".
+It found two things worth knowing. A dropped final fragment leaves the reassembly context open
+until the next SMD-S, which may never come, so the frame is never delivered but its cells stay
+with the ingress writer until then. And the SMD-C frame count check alone, and the pMAC FCS
+alone, each keep incomplete frames out: with both removed, dropping the final fragment of frame
+n and the SMD-S of frame n+1 lets the continuation of n+1 complete frame n.
+
+Its counterexamples become these tests of the merge sublayer, which is not built yet:
+
+* Drop the final fragment of a preempted frame and send nothing preemptable after it. Nothing is
+  delivered. The next SMD-S aborts the open frame with one reassembly error, and that next frame
+  is delivered whole.
+* Drop the final fragment of frame n and the SMD-S of frame n+1. The continuation of n+1 is
+  refused on its frame count, one reassembly error is counted, neither frame is delivered, and
+  frame n+2 is delivered.
+* Deliver a start fragment while a frame is open. The open frame is aborted and counted, and the
+  new frame is delivered.
+* Start verify at one partner while the other is sending a maximum-length preemptable frame. The
+  respond follows that frame and verify succeeds at the default ``verifyTime``.
+
+FRER recovery pipeline
+~~~~~~~~~~~~~~~~~~~~~~
+
+``frer_pipeline.m`` follows the frame-end pipeline cycle by cycle for one recovery function fed
+by one stream over two trunks. Stage 0 reads the recovery word, and stage 1 holds it while
+admission answers. Stage 2 runs vector recovery on the word it read and writes the result at the
+end of the cycle. A frame may enter in slot 0 of every four cycles, and the 1 ms tick runs the
+reset timeout as an operation in slot 3. The only interlock is the planned one: nothing enters
+while an operation of the same function is in stage 0 or 1, and nothing is forwarded. A ghost
+copy of the function is updated one operation at a time in commit order. After every write, the
+table and the verdict must equal the ghost's, which rules out a lost update or a verdict taken
+on a stale word.
+
+The talker sends 4 frames. Either copy may be lost on its trunk, the trunks may run up to 2
+frames apart, and admission accepts or refuses each copy. Sequence numbers are modulo 8, with a
+history of 3, starting at 6 so they wrap. The reset timeout is 2 ticks, and a run has up to 3
+ticks. Within one recovery epoch the model checks that no frame is delivered twice, that no copy
+is discarded as a duplicate of a frame that was never delivered, that every frame with an
+admitted copy is delivered unless a rogue discard happened, that nothing unadmitted is
+delivered, that the pipeline always drains, and that a pending tick enters within four cycles.
+It leaves out further recovery functions and streams, sequence generation, individual recovery,
+the latent-error test, meters, stream filters and the other frame-end steps.
+
+The model settled these points of the FRER design:
+
+* The interlock looks at the stages as they stand before the clock edge. An operation entering
+  at an edge reads in the next cycle, after the last stage has written. Checking the stages
+  after the edge loses an update.
+* With a read-to-write depth of 3, the background slot sits 3 cycles after the frame slot. At 2
+  cycles, a tick waits behind every frame of its function for as long as they keep coming. At 3,
+  it enters at its first slot, and a frame behind it waits one round at most.
+* A copy refused by admission leaves the history untouched.
+* A run of ``frerSeqRcvyHistoryLength`` or more sequence numbers without an admitted copy makes
+  the following copies rogue until the reset timeout. This is the standard algorithm, and it is
+  counted as rogue.
+
+Its counterexamples become these tests of the FRER unit, which is not built yet:
+
+* A frame of function F enters, and F's tick is due two cycles later. The tick must not write
+  back the word it read before the frame's update. The other trunk's copy of the same sequence
+  number is discarded as a duplicate, not delivered twice.
+* The leading copy of sequence number 0, right after 65,535, is refused by admission. The
+  lagging copy on the other trunk is delivered exactly once.
+* End events of one stream arrive at the pipeline's full rate for longer than 1 ms. The
+  function's reset timeout still runs on time.
+* Refuse ``frerSeqRcvyHistoryLength`` copies in a row. The next copies are counted as rogue until
+  the reset timeout, then delivery resumes.
+
+Planned tests of units not built yet
+------------------------------------
+
+These cases are fixed now and wait for their units:
+
+* A preemption request on the nibble where the fragment reaches its minimum length, and on the
+  last nibble of a frame.
+* An express frame arriving during verify.
+* Jabber cut-off in the middle of a preemptable fragment.
+* A gate-list swap while a preemptable frame is held.
+* FRER sequence wrap with out-of-order duplicates.
+* A class closing through SetGateStates 70 us ahead with a 1,522-byte preemptable frame queued:
+  the frame does not start. The same with SetAndHoldMAC: the frame starts, is cut, and the wire
+  is free at the close.
+* A new gate list with a base time in mid-cycle of the old list starts exactly at its base time;
+  a base time in the past is refused.
+* A step of the PTP clock backwards by 1 s while a gate is closed: every gate opens at once and
+  the list waits for a new base time.
+
+Known issues
+------------
+
+Each line is a test that fails today, a target that is missed, or a weakness found by a probe or
+by reasoning. Failing tests listed in ``dv/tests/known_issues.txt`` run in ``make test`` without
+failing it.
+
+* Frame preemption, Qbv gates, credit-based shapers, FRER, Qci, stream identification and
+  timestamping are not built. Every class is express, every gate open.
+* Metastability in the FIFO reset handshake is not simulated. It rests on the design and on the
+  rule that a domain reset is held for four cycles of the other clock.
+* A dropped final fragment keeps its reassembly context open until the next start fragment
+  (merge sublayer, not built).
