@@ -25,4 +25,23 @@ rtl/sw/icn_time.v
 rtl/hdr/icn_fwd_vlan.v
 rtl/hdr/icn_fwd_regs.v
 rtl/hdr/icn_fwd_fdb.v
+rtl/bqm/icn_bqm_rr.v
+rtl/bqm/icn_bqm_pick.v
+rtl/bqm/icn_bqm_buffer.v
+rtl/bqm/icn_bqm_alloc.v
+rtl/bqm/icn_bqm_finfo.v
+rtl/bqm/icn_bqm_desc.v
+rtl/bqm/icn_bqm_qm.v
+rtl/bqm/icn_bqm_admit.v
+rtl/bqm/icn_bqm_regs.v
+rtl/mac/icn_mac_rx_line.v
+rtl/mac/icn_spur_mac_rx.v
+rtl/mac/icn_trunk_mac_rx.v
+rtl/mac/icn_mac_fcs_check.v
+rtl/mac/icn_spur_rx_guard.v
+rtl/mac/icn_mac_fcs_gen.v
+rtl/mac/icn_mac_tx_codec.v
+rtl/mac/icn_mac_tx_line.v
+rtl/mac/icn_spur_tx_guard.v
+rtl/mac/icn_mac_mib_queue.v
 rtl/top/icn_switch.v

@@ -56,6 +56,7 @@ module icn_fe (
     input  wire        free_ready,
     output wire [10:0] free_head,
     output wire [10:0] free_tail,
+    output wire [ 3:0] free_cells,
 
     // egress ports that are down
     input wire [14:0] port_down,
@@ -336,6 +337,7 @@ module icn_fe (
   assign free_valid  = fe_d_valid_q && fe_d_free_q;
   assign free_head   = fe_d_head_q;
   assign free_tail   = fe_d_tail_q;
+  assign free_cells  = fe_d_cells_q;
 
   assign adm_valid   = fe_d_valid_q && fe_d_adm_q;
   assign adm_mask    = fe_d_rem_q;

@@ -190,6 +190,7 @@ module icn_switch #(
   wire               free_ready;
   wire [       10:0] free_head;
   wire [       10:0] free_tail;
+  wire [        3:0] free_cells;
   wire [      119:0] q_nonempty;
   wire [     NP-1:0] deq_valid;
   wire [   NP*3-1:0] deq_class;
@@ -648,6 +649,7 @@ module icn_switch #(
       .free_ready    (free_ready),
       .free_head     (free_head),
       .free_tail     (free_tail),
+      .free_cells    (free_cells),
       .q_nonempty    (q_nonempty),
       .deq_valid     (deq_valid),
       .deq_class     (deq_class),
@@ -799,6 +801,7 @@ module icn_switch #(
       .free_ready (free_ready),
       .free_head  (free_head),
       .free_tail  (free_tail),
+      .free_cells (free_cells),
       .port_down  (port_down),
       .mib_valid  (mib_ev_valid[MIB_SRC_FE]),
       .mib_ready  (mib_ev_ready[MIB_SRC_FE]),

@@ -1,0 +1,208 @@
+// Packet buffer banks and their arbiter.
+// Cell c lives in bank c / 128, so a buffer address splits into the bank in bits 14:11 and
+// the word index in bits 10:0. One access is granted per cycle: the header pipeline first,
+// then trunk and host clients, then spur clients, each group in round robin. The winner is
+// picked a cycle ahead from requests that are still waiting, which keeps the 31-way choice
+// off the grant path. A read is granted in cycle t, reaches its bank in t+1, is selected in
+// t+2 and is on buf_rdata with its rvalid in t+3.
+
+module icn_bqm_buffer #(
+    parameter BUF_CELLS = 1536
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire enable,
+
+    input  wire [     14:0] wr_buf_req,
+    input  wire [15*15-1:0] wr_buf_addr,
+    input  wire [15*64-1:0] wr_buf_wdata,
+    output wire [     14:0] wr_buf_gnt,
+
+    input  wire [     14:0] rd_buf_req,
+    input  wire [15*15-1:0] rd_buf_addr,
+    output wire [     14:0] rd_buf_gnt,
+    output wire [     14:0] rd_buf_rvalid,
+
+    input  wire        hdr_buf_req,
+    input  wire [14:0] hdr_buf_addr,
+    output wire        hdr_buf_gnt,
+    output wire        hdr_buf_rvalid,
+
+    output wire [63:0] buf_rdata
+);
+
+  // shared definitions, of which each module uses a few
+  /* verilator lint_off UNUSEDPARAM */
+  `include "icn_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam NUM_BANKS = BUF_CELLS / 128;
+  localparam BANK_W = 4;
+  localparam INDEX_W = 11;
+  localparam FAST_N = 6;
+  localparam SLOW_N = 24;
+
+  // Client groups
+  // fast: writers 12..14 in bits 2:0, readers 12..14 in bits 5:3
+  // slow: writers 0..11 in bits 11:0, readers 0..11 in bits 23:12
+  wire [FAST_N-1:0] arb_fast_req = {rd_buf_req[14:12], wr_buf_req[14:12]};
+  wire [SLOW_N-1:0] arb_slow_req = {rd_buf_req[11:0], wr_buf_req[11:0]};
+
+  reg               arb_hdr_pick_q;
+  reg  [FAST_N-1:0] arb_fast_pick_q;
+  reg  [SLOW_N-1:0] arb_slow_pick_q;
+
+  wire              arb_hdr_gnt = arb_hdr_pick_q && hdr_buf_req && enable;
+  wire [FAST_N-1:0] arb_fast_gnt = arb_fast_pick_q & arb_fast_req & {FAST_N{enable}};
+  wire [SLOW_N-1:0] arb_slow_gnt = arb_slow_pick_q & arb_slow_req & {SLOW_N{enable}};
+
+  assign hdr_buf_gnt = arb_hdr_gnt;
+  assign wr_buf_gnt  = {arb_fast_gnt[2:0], arb_slow_gnt[11:0]};
+  assign rd_buf_gnt  = {arb_fast_gnt[5:3], arb_slow_gnt[23:12]};
+
+  // Next pick
+  // The header pipeline stays eligible while it requests, so its reads can run back to back.
+  wire [FAST_N-1:0] arb_fast_wait = arb_fast_req & ~arb_fast_gnt;
+  wire [SLOW_N-1:0] arb_slow_wait = arb_slow_req & ~arb_slow_gnt;
+  wire [FAST_N-1:0] arb_fast_next;
+  wire [SLOW_N-1:0] arb_slow_next;
+
+  icn_bqm_rr #(
+      .N(FAST_N)
+  ) u_rr_fast (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (arb_fast_wait),
+      .taken(arb_fast_gnt),
+      .pick (arb_fast_next)
+  );
+
+  icn_bqm_rr #(
+      .N(SLOW_N)
+  ) u_rr_slow (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (arb_slow_wait),
+      .taken(arb_slow_gnt),
+      .pick (arb_slow_next)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_hdr_pick_q  <= 1'b0;
+      arb_fast_pick_q <= {FAST_N{1'b0}};
+      arb_slow_pick_q <= {SLOW_N{1'b0}};
+    end else begin
+      arb_hdr_pick_q  <= hdr_buf_req;
+      arb_fast_pick_q <= hdr_buf_req ? {FAST_N{1'b0}} : arb_fast_next;
+      arb_slow_pick_q <= (hdr_buf_req || (|arb_fast_wait)) ? {SLOW_N{1'b0}} : arb_slow_next;
+    end
+  end
+
+  // Access select, driven by the registered pick
+  reg     [ICN_BUF_ADDR_W-1:0] sel_addr;
+  reg     [    ICN_WORD_W-1:0] sel_wdata;
+  integer                      sel_idx;
+
+  always @(*) begin
+    sel_addr  = arb_hdr_pick_q ? hdr_buf_addr : {ICN_BUF_ADDR_W{1'b0}};
+    sel_wdata = {ICN_WORD_W{1'b0}};
+    for (sel_idx = 0; sel_idx < 3; sel_idx = sel_idx + 1) begin
+      if (arb_fast_pick_q[sel_idx]) begin
+        sel_addr  = sel_addr | wr_buf_addr[15*(12+sel_idx)+:15];
+        sel_wdata = sel_wdata | wr_buf_wdata[64*(12+sel_idx)+:64];
+      end
+      if (arb_fast_pick_q[3+sel_idx]) sel_addr = sel_addr | rd_buf_addr[15*(12+sel_idx)+:15];
+    end
+    for (sel_idx = 0; sel_idx < 12; sel_idx = sel_idx + 1) begin
+      if (arb_slow_pick_q[sel_idx]) begin
+        sel_addr  = sel_addr | wr_buf_addr[15*sel_idx+:15];
+        sel_wdata = sel_wdata | wr_buf_wdata[64*sel_idx+:64];
+      end
+      if (arb_slow_pick_q[12+sel_idx]) sel_addr = sel_addr | rd_buf_addr[15*sel_idx+:15];
+    end
+  end
+
+  wire                  sel_valid = arb_hdr_gnt || (|arb_fast_gnt) || (|arb_slow_gnt);
+  wire                  sel_write = (|arb_fast_gnt[2:0]) || (|arb_slow_gnt[11:0]);
+  wire [          15:0] sel_reader = {arb_hdr_gnt, arb_fast_gnt[5:3], arb_slow_gnt[23:12]};
+
+  // Bank access stage
+  reg                   acc_valid_q;
+  reg                   acc_write_q;
+  reg  [    BANK_W-1:0] acc_bank_q;
+  reg  [   INDEX_W-1:0] acc_index_q;
+  reg  [ICN_WORD_W-1:0] acc_wdata_q;
+  reg  [          15:0] acc_reader_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_valid_q  <= 1'b0;
+      acc_write_q  <= 1'b0;
+      acc_bank_q   <= {BANK_W{1'b0}};
+      acc_reader_q <= 16'd0;
+    end else begin
+      acc_valid_q  <= sel_valid;
+      acc_write_q  <= sel_write;
+      acc_bank_q   <= sel_addr[ICN_BUF_ADDR_W-1:INDEX_W];
+      acc_reader_q <= sel_reader;
+    end
+  end
+
+  always @(posedge clk) begin
+    acc_index_q <= sel_addr[INDEX_W-1:0];
+    acc_wdata_q <= sel_wdata;
+  end
+
+  wire [NUM_BANKS*ICN_WORD_W-1:0] bank_rdata;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank
+      icn_ram_sp #(
+          .DEPTH (2048),
+          .WIDTH (ICN_WORD_W),
+          .ADDR_W(INDEX_W)
+      ) u_ram (
+          .clk  (clk),
+          .en   (acc_valid_q && (acc_bank_q == bank)),
+          .we   (acc_write_q),
+          .addr (acc_index_q),
+          .wdata(acc_wdata_q),
+          .rdata(bank_rdata[ICN_WORD_W*bank+:ICN_WORD_W])
+      );
+    end
+  endgenerate
+
+  // Read select stage
+  reg [BANK_W-1:0] rsel_bank_q;
+  reg [      15:0] rsel_reader_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsel_bank_q   <= {BANK_W{1'b0}};
+      rsel_reader_q <= 16'd0;
+    end else begin
+      rsel_bank_q   <= acc_bank_q;
+      rsel_reader_q <= acc_valid_q && !acc_write_q ? acc_reader_q : 16'd0;
+    end
+  end
+
+  // Output stage
+  reg [ICN_WORD_W-1:0] out_rdata_q;
+  reg [          15:0] out_rvalid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_rvalid_q <= 16'd0;
+    else out_rvalid_q <= rsel_reader_q;
+  end
+
+  always @(posedge clk) begin
+    if (|rsel_reader_q) out_rdata_q <= bank_rdata[ICN_WORD_W*rsel_bank_q+:ICN_WORD_W];
+  end
+
+  assign buf_rdata      = out_rdata_q;
+  assign hdr_buf_rvalid = out_rvalid_q[15];
+  assign rd_buf_rvalid  = {out_rvalid_q[14:12], out_rvalid_q[11:0]};
+
+endmodule

@@ -1,0 +1,36 @@
+// Registered request pick: the winner is chosen a cycle ahead from requests still waiting,
+// and the grant is that pick ANDed with its live request. A requester served in one cycle
+// can be served again two cycles later at the earliest.
+
+module icn_bqm_pick #(
+    parameter N = 4
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         enable,
+    input  wire         hold,
+    input  wire [N-1:0] req,
+    output wire [N-1:0] gnt,
+    output reg  [N-1:0] pick_q
+);
+
+  wire [N-1:0] pick_next;
+
+  assign gnt = pick_q & req & {N{enable && !hold}};
+
+  icn_bqm_rr #(
+      .N(N)
+  ) u_rr (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .req  (req & ~gnt),
+      .taken(gnt),
+      .pick (pick_next)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pick_q <= {N{1'b0}};
+    else pick_q <= pick_next;
+  end
+
+endmodule
