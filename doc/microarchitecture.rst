@@ -109,6 +109,7 @@ The buffer is 1,536 cells of 128 bytes, each cell 16 words of 64 bits. A buffer 
 lane 0 in bits ``[7:0]``. A frame fills its cells in order, and the cells are chained through
 the cell-link RAM.
 
+Cell ``c`` lives in bank ``c / 128``, so a buffer address's bits 14:11 select the bank.
 ``icn_bqm`` serves one buffer access per cycle. The header pipeline wins over every other
 client. Trunk and host writers and readers come next, spur writers and readers last, each group
 in round robin.
@@ -203,6 +204,14 @@ Queues, admission and release
 ``icn_bqm`` keeps 2,048 descriptors and 120 queues (port times 8 plus class), each with head,
 tail, frame count and cell count. One queue-manager pipeline performs every enqueue, dequeue,
 release and flush, one operation per cycle.
+
+Frame info is split by owner. The header result sits in two macros written by the header
+pipeline, the length in a third written at enqueue, and the tail and cell count in a small RAM
+inside the queue manager. Reference counts are packed sixteen to a row of one register file, and
+each update rewrites its row with the previous cycle's write forwarded. A free request carries
+the frame's cell count (``free_cells``), because a truncated frame's length does not tell it.
+An operation on a queue waits while another operation on the same queue is in the first two
+pipeline stages, so queue state needs no forwarding.
 
 An admission request names a mask, a class and a cell count. Every queue of the mask is tested
 against the rules of the interface specification, one descriptor is reserved for each accepted
