@@ -1,1 +1,3 @@
 // bound checkers
+dv/sva/icn_spur_port_sva.sv
+dv/sva/icn_trunk_port_sva.sv

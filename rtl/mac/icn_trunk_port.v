@@ -1,46 +1,52 @@
+// Trunk port: GMII line side of one 1 Gb/s port. It has the same structure as a spur port
+// with byte-wide FIFO entries and without the guards.
+
 module icn_trunk_port #(
+    // port number, for the bound checkers' messages
+    /* verilator lint_off UNUSEDPARAM */
     parameter PORT = 12
+    /* verilator lint_on UNUSEDPARAM */
 ) (
-    input  wire        clk_core,
-    input  wire        rst_core_n,
-    input  wire        init_done,
+    input wire clk_core,
+    input wire rst_core_n,
+    input wire init_done,
 
     // GMII
-    input  wire        gmii_rx_clk,
-    input  wire [ 7:0] gmii_rxd,
-    input  wire        gmii_rx_dv,
-    input  wire        gmii_rx_er,
-    input  wire        gmii_tx_clk,
-    output wire        gmii_gtx_clk,
-    output wire [ 7:0] gmii_txd,
-    output wire        gmii_tx_en,
-    output wire        gmii_tx_er,
-    input  wire        rst_rx_n,
-    input  wire        rst_tx_n,
+    input  wire       gmii_rx_clk,
+    input  wire [7:0] gmii_rxd,
+    input  wire       gmii_rx_dv,
+    input  wire       gmii_rx_er,
+    input  wire       gmii_tx_clk,
+    output wire       gmii_gtx_clk,
+    output wire [7:0] gmii_txd,
+    output wire       gmii_tx_en,
+    output wire       gmii_tx_er,
+    input  wire       rst_rx_n,
+    input  wire       rst_tx_n,
 
     // receive stream
-    output wire        rx_valid,
-    output wire [ 7:0] rx_data,
-    output wire        rx_first,
-    output wire        rx_end,
-    output wire [ 4:0] rx_status,
+    output wire       rx_valid,
+    output wire [7:0] rx_data,
+    output wire       rx_first,
+    output wire       rx_end,
+    output wire [4:0] rx_status,
 
     // transmit stream
-    input  wire        tx_valid,
-    output wire        tx_ready,
-    input  wire [ 7:0] tx_data,
-    input  wire        tx_first,
-    input  wire        tx_last,
-    input  wire        tx_fcs_gen,
+    input  wire       tx_valid,
+    output wire       tx_ready,
+    input  wire [7:0] tx_data,
+    input  wire       tx_first,
+    input  wire       tx_last,
+    input  wire       tx_fcs_gen,
 
     // configuration
-    input  wire        cfg_rx_enable,
-    input  wire        cfg_tx_enable,
+    input wire cfg_rx_enable,
+    input wire cfg_tx_enable,
 
     // status
-    output wire        sts_rx_in_reset,
-    output wire        sts_tx_in_reset,
-    output wire        sts_port_down,
+    output wire sts_rx_in_reset,
+    output wire sts_tx_in_reset,
+    output wire sts_port_down,
 
     // counter events
     output wire        mib_valid,
@@ -48,4 +54,308 @@ module icn_trunk_port #(
     output wire [ 5:0] mib_counter,
     output wire [15:0] mib_octets
 );
+
+  // shared constants, not all of them used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "icn_mib_map.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LANE_W = 8;
+  localparam ENT_W = LANE_W + 2;
+  localparam PTR_W = 4;
+  localparam IN_FLIGHT = 4;
+
+  assign gmii_gtx_clk = gmii_tx_clk;
+
+  // ---------------------------------------------------------------------------------------
+  // Receive
+
+  wire             rxf_wr_en;
+  wire [ENT_W-1:0] rxf_wr_data;
+  wire             rxf_wr_full;
+  wire             rxf_wr_in_reset;
+  wire             rxf_rd_en;
+  wire [ENT_W-1:0] rxf_rd_data;
+  wire             rxf_rd_empty;
+  wire             rxf_rd_in_reset;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // levels are not needed on the receive side
+  wire [  PTR_W:0] rxf_wr_level;
+  wire [  PTR_W:0] rxf_rd_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  icn_mac_rx_line #(
+      .DATA_W(LANE_W)
+  ) u_rx_line (
+      .rx_clk       (gmii_rx_clk),
+      .rst_rx_n     (rst_rx_n),
+      .rxd          (gmii_rxd),
+      .rx_dv        (gmii_rx_dv),
+      .rx_er        (gmii_rx_er),
+      .fifo_full    (rxf_wr_full),
+      .fifo_in_reset(rxf_wr_in_reset),
+      .fifo_wr_en   (rxf_wr_en),
+      .fifo_wr_data (rxf_wr_data)
+  );
+
+  // The core half stays flushed until the init walk ends, so no entry written meanwhile is
+  // ever read.
+  icn_cdc_fifo #(
+      .WIDTH(ENT_W),
+      .PTR_W(PTR_W)
+  ) u_rx_fifo (
+      .wr_clk     (gmii_rx_clk),
+      .wr_rst_n   (rst_rx_n),
+      .wr_flush   (1'b0),
+      .wr_en      (rxf_wr_en),
+      .wr_data    (rxf_wr_data),
+      .wr_full    (rxf_wr_full),
+      .wr_level   (rxf_wr_level),
+      .wr_in_reset(rxf_wr_in_reset),
+      .rd_clk     (clk_core),
+      .rd_rst_n   (rst_core_n),
+      .rd_flush   (!init_done),
+      .rd_en      (rxf_rd_en),
+      .rd_data    (rxf_rd_data),
+      .rd_empty   (rxf_rd_empty),
+      .rd_level   (rxf_rd_level),
+      .rd_in_reset(rxf_rd_in_reset)
+  );
+
+  assign rxf_rd_en = !rxf_rd_empty && !rxf_rd_in_reset;
+
+  // entry register
+  reg             rx_ent_valid_q;
+  reg [ENT_W-1:0] rx_ent_q;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      rx_ent_valid_q <= 1'b0;
+      rx_ent_q       <= {ENT_W{1'b0}};
+    end else begin
+      rx_ent_valid_q <= rxf_rd_en;
+      if (rxf_rd_en) rx_ent_q <= rxf_rd_data;
+    end
+  end
+
+  wire       rxc_sof;
+  wire [7:0] rxc_smd;
+  wire       rxc_valid;
+  wire [7:0] rxc_data;
+  wire       rxc_err;
+  wire       rxc_end;
+  wire [4:0] rxc_reason;
+
+  icn_trunk_mac_rx u_rx_codec (
+      .clk          (clk_core),
+      .rst_n        (rst_core_n),
+      .ent_valid    (rx_ent_valid_q),
+      .ent_byte     (rx_ent_q[LANE_W-1:0]),
+      .ent_dv       (rx_ent_q[LANE_W]),
+      .ent_er       (rx_ent_q[LANE_W+1]),
+      .fifo_in_reset(rxf_rd_in_reset),
+      .rx_sof       (rxc_sof),
+      .rx_smd       (rxc_smd),
+      .rx_valid     (rxc_valid),
+      .rx_data      (rxc_data),
+      .rx_err       (rxc_err),
+      .rx_end       (rxc_end),
+      .rx_reason    (rxc_reason)
+  );
+
+  wire       ev_rx_drop;
+  wire [4:0] ev_rx_drop_reason;
+
+  icn_mac_fcs_check u_rx_check (
+      .clk        (clk_core),
+      .rst_n      (rst_core_n),
+      .rx_allow   (cfg_rx_enable),
+      .in_sof     (rxc_sof),
+      .in_smd     (rxc_smd),
+      .in_valid   (rxc_valid),
+      .in_data    (rxc_data),
+      .in_err     (rxc_err),
+      .in_end     (rxc_end),
+      .in_reason  (rxc_reason),
+      .rx_valid   (rx_valid),
+      .rx_data    (rx_data),
+      .rx_first   (rx_first),
+      .rx_end     (rx_end),
+      .rx_status  (rx_status),
+      .drop_valid (ev_rx_drop),
+      .drop_reason(ev_rx_drop_reason)
+  );
+
+  assign sts_rx_in_reset = rxf_rd_in_reset;
+
+  // ---------------------------------------------------------------------------------------
+  // Transmit
+
+  wire             txf_wr_en;
+  wire [ENT_W-1:0] txf_wr_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // pacing keeps the FIFO from filling, and the bound checker proves it
+  wire             txf_wr_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [  PTR_W:0] txf_wr_level;
+  wire             txf_wr_in_reset;
+  wire             txf_rd_en;
+  wire [ENT_W-1:0] txf_rd_data;
+  wire             txf_rd_empty;
+  wire             txf_rd_in_reset;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the line half paces itself by the line clock
+  wire [  PTR_W:0] txf_rd_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire             tx_down = txf_wr_in_reset || !cfg_tx_enable;
+
+  wire             txg_valid;
+  wire             txg_ready;
+  wire [      7:0] txg_data;
+  wire             txg_last;
+
+  icn_mac_fcs_gen u_tx_fcs (
+      .clk       (clk_core),
+      .rst_n     (rst_core_n),
+      .init_done (init_done),
+      .port_down (tx_down),
+      .tx_valid  (tx_valid),
+      .tx_ready  (tx_ready),
+      .tx_data   (tx_data),
+      .tx_first  (tx_first),
+      .tx_last   (tx_last),
+      .tx_fcs_gen(tx_fcs_gen),
+      .out_valid (txg_valid),
+      .out_ready (txg_ready),
+      .out_data  (txg_data),
+      .out_last  (txg_last)
+  );
+
+  // underrun state of the line half
+  wire gmii_underrun;
+  wire tx_underrun_sync;
+  reg  tx_underrun_seen_q;
+
+  icn_sync u_tx_underrun_sync (
+      .clk  (clk_core),
+      .rst_n(rst_core_n),
+      .d    (gmii_underrun),
+      .q    (tx_underrun_sync)
+  );
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) tx_underrun_seen_q <= 1'b0;
+    else tx_underrun_seen_q <= tx_underrun_sync;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // trunks have no transmit watchdog
+  wire        tx_busy;
+  wire        tx_line_byte;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire        ev_tx_frame;
+  wire [15:0] ev_tx_octets;
+  wire        ev_tx_underrun;
+
+  icn_mac_tx_codec #(
+      .LANE_W   (LANE_W),
+      .PTR_W    (PTR_W),
+      .IN_FLIGHT(IN_FLIGHT)
+  ) u_tx_codec (
+      .clk          (clk_core),
+      .rst_n        (rst_core_n),
+      .port_down    (tx_down),
+      .in_valid     (txg_valid),
+      .in_ready     (txg_ready),
+      .in_data      (txg_data),
+      .in_last      (txg_last),
+      .fifo_in_reset(txf_wr_in_reset),
+      .fifo_level   (txf_wr_level),
+      .fifo_wr_en   (txf_wr_en),
+      .fifo_wr_data (txf_wr_data),
+      .underrun     (tx_underrun_sync && !tx_underrun_seen_q),
+      .tx_busy      (tx_busy),
+      .line_byte    (tx_line_byte),
+      .ev_frame     (ev_tx_frame),
+      .ev_octets    (ev_tx_octets),
+      .ev_underrun  (ev_tx_underrun)
+  );
+
+  icn_cdc_fifo #(
+      .WIDTH(ENT_W),
+      .PTR_W(PTR_W)
+  ) u_tx_fifo (
+      .wr_clk     (clk_core),
+      .wr_rst_n   (rst_core_n),
+      .wr_flush   (1'b0),
+      .wr_en      (txf_wr_en),
+      .wr_data    (txf_wr_data),
+      .wr_full    (txf_wr_full),
+      .wr_level   (txf_wr_level),
+      .wr_in_reset(txf_wr_in_reset),
+      .rd_clk     (gmii_tx_clk),
+      .rd_rst_n   (rst_tx_n),
+      .rd_flush   (1'b0),
+      .rd_en      (txf_rd_en),
+      .rd_data    (txf_rd_data),
+      .rd_empty   (txf_rd_empty),
+      .rd_level   (txf_rd_level),
+      .rd_in_reset(txf_rd_in_reset)
+  );
+
+  // line half held idle through core reset and the init walk
+  reg tx_line_kill_q;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) tx_line_kill_q <= 1'b1;
+    else tx_line_kill_q <= !init_done;
+  end
+
+  icn_mac_tx_line #(
+      .DATA_W(LANE_W)
+  ) u_tx_line (
+      .tx_clk       (gmii_tx_clk),
+      .rst_tx_n     (rst_tx_n),
+      .kill         (tx_line_kill_q),
+      .fifo_empty   (txf_rd_empty),
+      .fifo_in_reset(txf_rd_in_reset),
+      .fifo_rd_data (txf_rd_data),
+      .fifo_rd_en   (txf_rd_en),
+      .txd          (gmii_txd),
+      .tx_en        (gmii_tx_en),
+      .tx_er        (gmii_tx_er),
+      .underrun     (gmii_underrun)
+  );
+
+  assign sts_tx_in_reset = txf_wr_in_reset;
+  assign sts_port_down   = tx_down;
+
+  // ---------------------------------------------------------------------------------------
+  // Counter events
+
+  localparam NUM_EV = 3;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // checked by the bound assertions
+  wire mib_ev_lost;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  icn_mac_mib_queue #(
+      .NUM_SRC(NUM_EV)
+  ) u_mib_queue (
+      .clk(clk_core),
+      .rst_n(rst_core_n),
+      .ev_valid({ev_tx_underrun, ev_tx_frame, ev_rx_drop}),
+      .ev_counter({
+        ICN_MIB_TX_UNDERRUN, ICN_MIB_TX_FRAMES, ICN_MIB_DROP_BASE + {1'b0, ev_rx_drop_reason}
+      }),
+      .ev_octets({16'd0, ev_tx_octets, 16'd0}),
+      .mib_valid(mib_valid),
+      .mib_ready(mib_ready),
+      .mib_counter(mib_counter),
+      .mib_octets(mib_octets),
+      .ev_lost(mib_ev_lost)
+  );
+
 endmodule

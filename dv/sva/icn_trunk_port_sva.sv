@@ -1,0 +1,115 @@
+// Bound checks of the trunk port: receive stream, transmit handshake, line FIFOs and events
+
+module icn_trunk_port_sva (
+    input logic clk_core,
+    input logic rst_core_n,
+    input logic init_done,
+    input logic gmii_rx_clk,
+    input logic rst_rx_n,
+
+    // receive stream
+    input logic       rx_valid,
+    input logic       rx_first,
+    input logic       rx_end,
+    input logic [4:0] rx_status,
+
+    // transmit stream
+    input logic       tx_valid,
+    input logic       tx_ready,
+    input logic [7:0] tx_data,
+    input logic       tx_first,
+    input logic       tx_last,
+    input logic       tx_fcs_gen,
+    input logic       sts_port_down,
+
+    // line FIFOs
+    input logic rx_line_want,
+    input logic rxf_wr_full,
+    input logic rxf_wr_in_reset,
+    input logic txf_wr_en,
+    input logic txf_wr_full,
+
+    // counter events
+    input logic        mib_valid,
+    input logic        mib_ready,
+    input logic [ 5:0] mib_counter,
+    input logic [15:0] mib_octets,
+    input logic        mib_ev_lost
+);
+
+  `include "icn_drop_reasons.vh"
+
+  // Receive stream framing
+  logic rx_open_q;
+
+  always_ff @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) rx_open_q <= 1'b0;
+    else if (rx_end) rx_open_q <= 1'b0;
+    else if (rx_valid) rx_open_q <= 1'b1;
+  end
+
+  a_rx_first_with_byte :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) rx_first |-> rx_valid);
+
+  a_rx_first_only_first :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) rx_valid |-> (rx_first == !rx_open_q));
+
+  a_rx_end_after_byte :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) rx_end |-> rx_open_q && !rx_valid);
+
+  a_rx_status_known :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      rx_end |-> rx_status inside {ICN_RSN_OK, ICN_RSN_FCS, ICN_RSN_RUNT, ICN_RSN_OVERSIZE,
+                                   ICN_RSN_RX_ERROR,
+                                   ICN_RSN_RX_RESET});
+
+  // Transmit handshake
+  logic tx_in_frame_q;
+
+  always_ff @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) tx_in_frame_q <= 1'b0;
+    else if (tx_valid && tx_ready) tx_in_frame_q <= !tx_last;
+  end
+
+  a_tx_hold :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      tx_valid && !tx_ready |=> tx_valid && $stable(
+      {tx_data, tx_first, tx_last, tx_fcs_gen}
+  ));
+
+  a_tx_first_framing :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      tx_valid |-> (tx_first == !tx_in_frame_q));
+
+  a_tx_down_takes :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      init_done && sts_port_down |-> tx_ready);
+
+  a_tx_no_ready_in_walk :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) !init_done |-> !tx_ready);
+
+  // Line FIFOs never overflow
+  a_txf_no_overflow :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) txf_wr_en |-> !txf_wr_full);
+
+  a_rxf_no_overflow :
+  assert property (@(posedge gmii_rx_clk) disable iff (!rst_rx_n)
+      rx_line_want && !rxf_wr_in_reset |-> !rxf_wr_full);
+
+  // Counter events
+  a_mib_hold :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      mib_valid && !mib_ready |=> mib_valid && $stable(
+      {mib_counter, mib_octets}
+  ));
+
+  a_mib_no_loss :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) !mib_ev_lost);
+
+endmodule
+
+bind icn_trunk_port icn_trunk_port_sva u_sva (
+    .rx_line_want(u_rx_line.line_armed_q && (u_rx_line.line_dv_q || u_rx_line.line_er_q ||
+                                             u_rx_line.line_dv_prev_q)),
+    .*
+);

@@ -1,0 +1,984 @@
+// Spur port testbench: MII PHY model, receive and transmit checks, guards and resets
+`timescale 1ns / 1ps
+
+module tb_spur_mac;
+
+  // Reason codes and counters as the interface specification numbers them
+  localparam int RSN_OK = 0;
+  localparam int RSN_FCS = 1;
+  localparam int RSN_RUNT = 2;
+  localparam int RSN_OVERSIZE = 3;
+  localparam int RSN_RX_ERROR = 4;
+  localparam int RSN_JABBER = 5;
+  localparam int RSN_RX_TIMEOUT = 6;
+  localparam int RSN_RX_RESET = 8;
+  localparam int RSN_RX_DISABLED = 21;
+
+  localparam int MIB_TX_FRAMES = 3;
+  localparam int MIB_TX_UNDERRUN = 6;
+  localparam int MIB_RX_CUTOFF = 7;
+  localparam int MIB_RX_REENABLE = 8;
+  localparam int MIB_TX_CUTOFF = 9;
+  localparam int MIB_TX_REENABLE = 10;
+  localparam int MIB_DROP_BASE = 32;
+
+  // Line timing: 2.5 MHz, receive 80 ppm fast, transmit 60 ppm slow
+  localparam real CORE_HALF = 1.25;
+  localparam real RX_HALF = 200.0 * (1.0 - 80.0e-6);
+  localparam real TX_HALF = 200.0 * (1.0 + 60.0e-6);
+  localparam int IPG_NIBBLES = 24;
+  localparam int INIT_CYCLES = 4200;
+
+  typedef byte unsigned bytes_t[$];
+
+  // ---------------------------------------------------------------------------------------
+  // Clocks and DUT
+
+  logic        clk_core = 1'b0;
+  logic        mii_rx_clk = 1'b0;
+  logic        mii_tx_clk = 1'b0;
+  bit          rx_clk_run = 1'b1;
+  bit          tx_clk_run = 1'b1;
+
+  // resets start high so that their fall resets the random initial state
+  logic        rst_core_n = 1'b1;
+  logic        init_done = 1'b0;
+  logic        rst_rx_n = 1'b1;
+  logic        rst_tx_n = 1'b1;
+
+  logic [ 3:0] mii_rxd = 4'd0;
+  logic        mii_rx_dv = 1'b0;
+  logic        mii_rx_er = 1'b0;
+  wire  [ 3:0] mii_txd;
+  wire         mii_tx_en;
+  wire         mii_tx_er;
+
+  wire         rx_valid;
+  wire  [ 7:0] rx_data;
+  wire         rx_first;
+  wire         rx_end;
+  wire  [ 4:0] rx_status;
+
+  logic        tx_valid = 1'b0;
+  wire         tx_ready;
+  logic [ 7:0] tx_data = 8'd0;
+  logic        tx_first = 1'b0;
+  logic        tx_last = 1'b0;
+  logic        tx_fcs_gen = 1'b0;
+
+  logic        cfg_rx_enable = 1'b1;
+  logic        cfg_tx_enable = 1'b1;
+  logic [15:0] cfg_jabber_limit = 16'h07D0;
+  logic [15:0] cfg_rx_timeout = 16'h0640;
+  logic [15:0] cfg_tx_stall = 16'h0640;
+  logic [15:0] cfg_tx_max_bytes = 16'h0640;
+  logic        cfg_rx_reenable = 1'b0;
+  logic        cfg_tx_reenable = 1'b0;
+
+  wire         sts_rx_cut;
+  wire         sts_tx_cut;
+  wire         sts_rx_in_reset;
+  wire         sts_tx_in_reset;
+  wire         sts_port_down;
+
+  wire         mib_valid;
+  logic        mib_ready = 1'b0;
+  wire  [ 5:0] mib_counter;
+  wire  [15:0] mib_octets;
+
+  always #(CORE_HALF) clk_core = ~clk_core;
+
+  initial begin
+    #(37.3);
+    forever begin
+      #(RX_HALF);
+      if (rx_clk_run) mii_rx_clk = ~mii_rx_clk;
+    end
+  end
+
+  initial begin
+    #(111.9);
+    forever begin
+      #(TX_HALF);
+      if (tx_clk_run) mii_tx_clk = ~mii_tx_clk;
+    end
+  end
+
+  icn_spur_port #(
+      .PORT(3)
+  ) dut (
+      .clk_core        (clk_core),
+      .rst_core_n      (rst_core_n),
+      .init_done       (init_done),
+      .mii_rx_clk      (mii_rx_clk),
+      .mii_rxd         (mii_rxd),
+      .mii_rx_dv       (mii_rx_dv),
+      .mii_rx_er       (mii_rx_er),
+      .mii_tx_clk      (mii_tx_clk),
+      .mii_txd         (mii_txd),
+      .mii_tx_en       (mii_tx_en),
+      .mii_tx_er       (mii_tx_er),
+      .rst_rx_n        (rst_rx_n),
+      .rst_tx_n        (rst_tx_n),
+      .rx_valid        (rx_valid),
+      .rx_data         (rx_data),
+      .rx_first        (rx_first),
+      .rx_end          (rx_end),
+      .rx_status       (rx_status),
+      .tx_valid        (tx_valid),
+      .tx_ready        (tx_ready),
+      .tx_data         (tx_data),
+      .tx_first        (tx_first),
+      .tx_last         (tx_last),
+      .tx_fcs_gen      (tx_fcs_gen),
+      .cfg_rx_enable   (cfg_rx_enable),
+      .cfg_tx_enable   (cfg_tx_enable),
+      .cfg_jabber_limit(cfg_jabber_limit),
+      .cfg_rx_timeout  (cfg_rx_timeout),
+      .cfg_tx_stall    (cfg_tx_stall),
+      .cfg_tx_max_bytes(cfg_tx_max_bytes),
+      .cfg_rx_reenable (cfg_rx_reenable),
+      .cfg_tx_reenable (cfg_tx_reenable),
+      .sts_rx_cut      (sts_rx_cut),
+      .sts_tx_cut      (sts_tx_cut),
+      .sts_rx_in_reset (sts_rx_in_reset),
+      .sts_tx_in_reset (sts_tx_in_reset),
+      .sts_port_down   (sts_port_down),
+      .mib_valid       (mib_valid),
+      .mib_ready       (mib_ready),
+      .mib_counter     (mib_counter),
+      .mib_octets      (mib_octets)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Failure reporting
+
+  int errors = 0;
+
+  function automatic void fail(string msg);
+    $display("TEST FAILED: %s (at %0t)", msg, $time);
+    errors++;
+    $fatal(1, msg);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // CRC-32, table driven, byte at a time
+
+  bit [31:0] crc_table[256];
+
+  function automatic void crc_init();
+    for (int i = 0; i < 256; i++) begin
+      bit [31:0] c = i;
+      for (int k = 0; k < 8; k++) c = c[0] ? ((c >> 1) ^ 32'hEDB88320) : (c >> 1);
+      crc_table[i] = c;
+    end
+  endfunction
+
+  function automatic bit [31:0] fcs_of(bytes_t b);
+    bit [31:0] c = 32'hFFFFFFFF;
+    foreach (b[i]) c = crc_table[(c^b[i])&8'hFF] ^ (c >> 8);
+    return ~c;
+  endfunction
+
+  function automatic bytes_t with_fcs(bytes_t b);
+    bytes_t r = b;
+    bit [31:0] f = fcs_of(b);
+    for (int i = 0; i < 4; i++) r.push_back(f[8*i+:8]);
+    return r;
+  endfunction
+
+  function automatic bytes_t random_bytes(int n);
+    bytes_t r;
+    for (int i = 0; i < n; i++) r.push_back(8'($urandom));
+    return r;
+  endfunction
+
+  // frame of len bytes including a good FCS
+  function automatic bytes_t good_frame(int len);
+    return with_fcs(random_bytes(len - 4));
+  endfunction
+
+  // what the transmitter must put on the wire for a stream frame
+  function automatic bytes_t wire_frame(bytes_t b, bit fcs_gen);
+    bytes_t r = b;
+    if (!fcs_gen) return r;
+    while (r.size() < 60) r.push_back(8'h00);
+    return with_fcs(r);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // MII PHY receive model: nibbles change on the falling edge
+
+  bit [3:0] nq_data[$];
+  bit       nq_er  [$];
+
+  function automatic void nq_clear();
+    nq_data = {};
+    nq_er   = {};
+  endfunction
+
+  function automatic void nq_nibble(bit [3:0] d, bit er = 1'b0);
+    nq_data.push_back(d);
+    nq_er.push_back(er);
+  endfunction
+
+  // fives preamble nibbles, then the high nibble of the SFD
+  function automatic void nq_preamble(int fives);
+    for (int i = 0; i < fives; i++) nq_nibble(4'h5);
+    nq_nibble(4'hD);
+  endfunction
+
+  function automatic void nq_bytes(bytes_t b);
+    foreach (b[i]) begin
+      nq_nibble(b[i][3:0]);
+      nq_nibble(b[i][7:4]);
+    end
+  endfunction
+
+  // standard burst: seven 55, D5, frame
+  function automatic void nq_frame(bytes_t b);
+    nq_clear();
+    nq_preamble(15);
+    nq_bytes(b);
+  endfunction
+
+  task automatic phy_drive(bit [3:0] d, bit dv, bit er);
+    @(negedge mii_rx_clk);
+    mii_rxd   <= d;
+    mii_rx_dv <= dv;
+    mii_rx_er <= er;
+  endtask
+
+  task automatic phy_send();
+    foreach (nq_data[i]) phy_drive(nq_data[i], 1'b1, nq_er[i]);
+    phy_drive(4'h0, 1'b0, 1'b0);
+  endtask
+
+  task automatic phy_idle(int clocks);
+    repeat (clocks) phy_drive(4'h0, 1'b0, 1'b0);
+  endtask
+
+  // burst then the minimum gap
+  task automatic phy_frame(bytes_t b);
+    nq_frame(b);
+    phy_send();
+    phy_idle(IPG_NIBBLES - 1);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Receive stream monitor
+
+  class rx_rec;
+    bytes_t  data;
+    int      status;
+    realtime t_end;
+  endclass
+
+  rx_rec  rx_got         [$];
+  bytes_t rx_cur;
+  bit     rx_open = 1'b0;
+
+  always @(posedge clk_core) begin
+    if (rx_valid) begin
+      if (rx_first) rx_cur = {};
+      rx_cur.push_back(rx_data);
+    end
+    if (rx_end) begin
+      rx_rec r;
+      r = new;
+      r.data = rx_cur;
+      r.status = int'(rx_status);
+      r.t_end = $realtime;
+      rx_got.push_back(r);
+      rx_cur = {};
+    end
+  end
+
+  localparam int M_EXACT = 0;  // every byte
+  localparam int M_PREFIX = 1;  // a nonempty prefix
+  localparam int M_FIRST = 2;  // exactly the first n bytes
+
+  task automatic rx_expect(bytes_t exp, int status, int mode, string what, int n = 0,
+                           bit before_end = 1'b0);
+    rx_rec r;
+    int waited = 0;
+    while (rx_got.size() == 0) begin
+      #(100);
+      waited += 100;
+      if (waited > 1500000) fail($sformatf("%s: no receive frame", what));
+    end
+    r = rx_got.pop_front();
+    if (r.status != status) fail($sformatf("%s: status %0d, expected %0d", what, r.status, status));
+    case (mode)
+      M_EXACT: begin
+        if (r.data.size() != exp.size())
+          fail($sformatf("%s: %0d bytes, expected %0d", what, r.data.size(), exp.size()));
+      end
+      M_PREFIX: begin
+        if (r.data.size() == 0 || r.data.size() >= exp.size())
+          fail($sformatf("%s: %0d bytes is no prefix of %0d", what, r.data.size(), exp.size()));
+      end
+      default: begin
+        if (r.data.size() != n)
+          fail($sformatf("%s: %0d bytes, expected the first %0d", what, r.data.size(), n));
+      end
+    endcase
+    foreach (r.data[i])
+      if (r.data[i] != exp[i])
+        fail($sformatf("%s: byte %0d is %02x, expected %02x", what, i, r.data[i], exp[i]));
+    if (before_end && !mii_rx_dv) fail($sformatf("%s: ended after the burst", what));
+  endtask
+
+  task automatic rx_expect_none(string what);
+    #(2000);
+    if (rx_got.size() != 0) fail($sformatf("%s: unexpected receive frame", what));
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Counter events: random backpressure, compared as a multiset at the end
+
+  bit [21:0] mib_got[$];
+  bit [21:0] mib_exp[$];
+
+  always @(posedge clk_core) begin
+    if (mib_valid && mib_ready) mib_got.push_back({mib_counter, mib_octets});
+    mib_ready <= ($urandom_range(0, 3) != 0);
+  end
+
+  function automatic void mib_expect(int counter, int octets = 0);
+    mib_exp.push_back({counter[5:0], octets[15:0]});
+  endfunction
+
+  task automatic mib_check(string what);
+    bit [21:0] got[$] = mib_got;
+    bit [21:0] exp[$] = mib_exp;
+    #(2000);
+    got = mib_got;
+    got.sort();
+    exp.sort();
+    if (got != exp) begin
+      foreach (exp[i]) $display("  expected counter %0d octets %0d", exp[i][21:16], exp[i][15:0]);
+      foreach (got[i]) $display("  got      counter %0d octets %0d", got[i][21:16], got[i][15:0]);
+      fail($sformatf("%s: counter events differ", what));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Transmit stream driver
+
+  bit tx_taken_before_init = 1'b0;
+
+  always @(posedge clk_core) begin
+    if (tx_valid && tx_ready && !init_done) tx_taken_before_init <= 1'b1;
+  end
+
+  // stall_at: byte index before which valid drops for stall_ns
+  task automatic tx_drive(bytes_t d, bit fcs_gen, int stall_at = -1, real stall_ns = 0.0);
+    @(posedge clk_core);
+    for (int i = 0; i < d.size(); i++) begin
+      if (i == stall_at) begin
+        tx_valid <= 1'b0;
+        #(stall_ns);
+        @(posedge clk_core);
+      end
+      tx_valid   <= 1'b1;
+      tx_data    <= d[i];
+      tx_first   <= (i == 0);
+      tx_last    <= (i == d.size() - 1);
+      tx_fcs_gen <= fcs_gen;
+      @(posedge clk_core);
+      while (!tx_ready) @(posedge clk_core);
+    end
+    tx_valid <= 1'b0;
+    tx_first <= 1'b0;
+    tx_last  <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Transmit line monitor: the PHY samples at the rising edge, outputs are stable by the
+  // falling edge
+
+  class tx_burst;
+    bit [3:0] nib         [$];
+    bit       er          [$];
+    int       idle_before;
+  endclass
+
+  tx_burst tx_got          [$];
+  tx_burst tx_cur;
+  int      tx_idle = 1000;
+  bit      tx_in = 1'b0;
+  bit      tx_quiet = 1'b0;
+
+  always @(negedge mii_tx_clk) begin
+    if (mii_tx_en) begin
+      if (tx_quiet) fail("tx_en while the port must stay quiet");
+      if (!tx_in) begin
+        tx_cur = new;
+        tx_cur.idle_before = tx_idle;
+        tx_in = 1'b1;
+      end
+      tx_cur.nib.push_back(mii_txd);
+      tx_cur.er.push_back(mii_tx_er);
+    end else begin
+      if (mii_tx_er) fail("tx_er without tx_en");
+      if (tx_in) begin
+        tx_got.push_back(tx_cur);
+        tx_in   = 1'b0;
+        tx_idle = 0;
+      end
+      tx_idle++;
+    end
+  end
+
+  // tx_en must be low at once whenever the transmit domain or the core is in reset. Before the
+  // first line clock the outputs still hold their random initial values.
+  bit tx_clocked = 1'b0;
+
+  always @(posedge mii_tx_clk) tx_clocked <= 1'b1;
+
+  always @(mii_tx_en or rst_tx_n or rst_core_n) begin
+    #(0.5);
+    if (tx_clocked && mii_tx_en && (!rst_tx_n || !rst_core_n)) fail("tx_en during reset");
+  end
+
+  function automatic void line_nibbles(bytes_t b, ref bit [3:0] n[$]);
+    n = {};
+    for (int i = 0; i < 15; i++) n.push_back(4'h5);
+    n.push_back(4'hD);
+    foreach (b[i]) begin
+      n.push_back(b[i][3:0]);
+      n.push_back(b[i][7:4]);
+    end
+  endfunction
+
+  localparam int T_EXACT = 0;  // whole frame without error
+  localparam int T_ERROR = 1;  // a correct prefix, then tx_er to the end
+  localparam int T_TRUNC = 2;  // a correct prefix without error
+
+  task automatic tx_expect(bytes_t wire_bytes, int mode, string what, int exact_idle = -1);
+    tx_burst b;
+    bit [3:0] exp[$];
+    int first_er = -1;
+    int waited = 0;
+    while (tx_got.size() == 0) begin
+      #(100);
+      waited += 100;
+      if (waited > 1500000) fail($sformatf("%s: no transmit burst", what));
+    end
+    b = tx_got.pop_front();
+    line_nibbles(wire_bytes, exp);
+    foreach (b.er[i]) if (b.er[i] && first_er < 0) first_er = i;
+    case (mode)
+      T_EXACT: begin
+        if (first_er >= 0) fail($sformatf("%s: tx_er at nibble %0d", what, first_er));
+        if (b.nib.size() != exp.size())
+          fail($sformatf("%s: %0d nibbles, expected %0d", what, b.nib.size(), exp.size()));
+        if (b.idle_before < IPG_NIBBLES)
+          fail($sformatf("%s: gap of %0d nibbles", what, b.idle_before));
+        if (exact_idle >= 0 && b.idle_before != exact_idle)
+          fail($sformatf("%s: gap of %0d nibbles, expected %0d", what, b.idle_before, exact_idle));
+        foreach (exp[i])
+        if (b.nib[i] != exp[i])
+          fail($sformatf("%s: nibble %0d is %x, expected %x", what, i, b.nib[i], exp[i]));
+      end
+      T_ERROR: begin
+        if (first_er < 1) fail($sformatf("%s: no tx_er after data", what));
+        for (int i = first_er; i < b.er.size(); i++)
+        if (!b.er[i]) fail($sformatf("%s: tx_er drops at nibble %0d", what, i));
+        for (int i = 0; i < first_er; i++)
+        if (i >= exp.size() || b.nib[i] != exp[i])
+          fail($sformatf("%s: nibble %0d wrong before the error", what, i));
+        if (first_er >= exp.size()) fail($sformatf("%s: error after the whole frame", what));
+      end
+      default: begin
+        if (first_er >= 0) fail($sformatf("%s: unexpected tx_er", what));
+        if (b.nib.size() >= exp.size()) fail($sformatf("%s: burst not truncated", what));
+        foreach (b.nib[i]) if (b.nib[i] != exp[i]) fail($sformatf("%s: nibble %0d wrong", what, i));
+      end
+    endcase
+  endtask
+
+  task automatic tx_expect_none(string what);
+    if (tx_got.size() != 0 || tx_in) fail($sformatf("%s: unexpected transmit burst", what));
+  endtask
+
+  task automatic core_cycles(int n);
+    repeat (n) @(posedge clk_core);
+  endtask
+
+  task automatic pulse_rx_reenable();
+    @(posedge clk_core);
+    cfg_rx_reenable <= 1'b1;
+    @(posedge clk_core);
+    cfg_rx_reenable <= 1'b0;
+  endtask
+
+  task automatic pulse_tx_reenable();
+    @(posedge clk_core);
+    cfg_tx_reenable <= 1'b1;
+    @(posedge clk_core);
+    cfg_tx_reenable <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Receive sequence
+
+  bit rx_done = 1'b0;
+
+  task automatic rx_sequence();
+    bytes_t f;
+    bytes_t g;
+    bit saw_in_reset;
+    int good_sizes[6] = '{64, 65, 127, 1518, 64, 64};
+    int fives[4] = '{3, 4, 6, 31};
+
+    // A frame that starts during core reset and ends after the walk is lost, uncounted
+    f = good_frame(64);
+    phy_frame(f);
+    rx_expect_none("frame during reset and walk");
+
+    // Good frames at the minimum gap
+    foreach (good_sizes[i]) begin
+      f = good_frame(good_sizes[i]);
+      phy_frame(f);
+      rx_expect(f, RSN_OK, M_EXACT, $sformatf("good frame %0d bytes", good_sizes[i]));
+    end
+
+    // Back to back with a gap shrunk to two clocks
+    f = good_frame(80);
+    g = good_frame(70);
+    nq_frame(f);
+    phy_send();
+    phy_idle(1);
+    nq_frame(g);
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    rx_expect(f, RSN_OK, M_EXACT, "shrunk gap, first");
+    rx_expect(g, RSN_OK, M_EXACT, "shrunk gap, second");
+
+    // Longest legal frame
+    f = good_frame(1522);
+    phy_frame(f);
+    rx_expect(f, RSN_OK, M_EXACT, "1522 bytes");
+
+    // Bad FCS
+    f = good_frame(64);
+    f[20] ^= 8'h10;
+    phy_frame(f);
+    rx_expect(f, RSN_FCS, M_EXACT, "bad FCS");
+
+    // Runts
+    f = good_frame(63);
+    phy_frame(f);
+    rx_expect(f, RSN_RUNT, M_EXACT, "63 bytes");
+    f = good_frame(20);
+    phy_frame(f);
+    rx_expect(f, RSN_RUNT, M_EXACT, "20 bytes");
+
+    // Odd nibble count: a good 64-byte frame and one more nibble
+    f = good_frame(64);
+    nq_frame(f);
+    nq_nibble(4'h3);
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    rx_expect(f, RSN_RUNT, M_EXACT, "odd nibble count");
+
+    // rx_er: in a good frame, with a bad FCS, in a runt, and on a trailing odd nibble
+    f = good_frame(100);
+    nq_frame(f);
+    nq_er[16+2*50] = 1'b1;
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    rx_expect(f, RSN_RX_ERROR, M_EXACT, "rx_er in frame");
+    f = good_frame(100);
+    f[3] ^= 8'h01;
+    nq_frame(f);
+    nq_er[16+2*70+1] = 1'b1;
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    rx_expect(f, RSN_RX_ERROR, M_EXACT, "rx_er and bad FCS");
+    f = good_frame(30);
+    nq_frame(f);
+    nq_er[16+5] = 1'b1;
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    rx_expect(f, RSN_RX_ERROR, M_EXACT, "rx_er in a runt");
+    f = good_frame(70);
+    nq_frame(f);
+    nq_nibble(4'h7, 1'b1);
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    rx_expect(f, RSN_RX_ERROR, M_EXACT, "rx_er on a trailing nibble");
+
+    // Oversize: ends at byte 1523, before the burst does, and the next frame is fine
+    f = good_frame(1530);
+    fork
+      phy_frame(f);
+      rx_expect(f, RSN_OVERSIZE, M_FIRST, "1530 bytes", 1522, 1'b1);
+    join
+    f = good_frame(1530);
+    nq_frame(f);
+    nq_er[16+2*1524] = 1'b1;
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    rx_expect(f, RSN_OVERSIZE, M_FIRST, "1530 bytes, rx_er after the limit", 1522);
+    f = good_frame(1530);
+    nq_frame(f);
+    nq_er[16+2*1000] = 1'b1;
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    rx_expect(f, RSN_RX_ERROR, M_FIRST, "1530 bytes with rx_er", 1522);
+    f = good_frame(64);
+    phy_frame(f);
+    rx_expect(f, RSN_OK, M_EXACT, "after oversize");
+
+    // SFD and no byte, SFD and one nibble: counted by the port itself as runts
+    nq_clear();
+    nq_preamble(15);
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    mib_expect(MIB_DROP_BASE + RSN_RUNT);
+    nq_clear();
+    nq_preamble(15);
+    nq_nibble(4'hA);
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    mib_expect(MIB_DROP_BASE + RSN_RUNT);
+    rx_expect_none("SFD without bytes");
+
+    // Preamble variants that open a frame
+    foreach (fives[i]) begin
+      f = good_frame(64);
+      nq_clear();
+      nq_preamble(fives[i]);
+      nq_bytes(f);
+      phy_send();
+      phy_idle(IPG_NIBBLES);
+      rx_expect(f, RSN_OK, M_EXACT, $sformatf("preamble of %0d fives", fives[i]));
+    end
+
+    // Bursts that are ignored: short preamble, garbage, SMD-S0, no SFD, rx_er in the preamble,
+    // false carrier
+    f = good_frame(64);
+    nq_clear();
+    nq_preamble(2);
+    nq_bytes(f);
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    nq_clear();
+    for (int i = 0; i < 4; i++) nq_nibble(4'h5);
+    nq_nibble(4'hA);
+    nq_preamble(10);
+    nq_bytes(f);
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    nq_clear();
+    for (int i = 0; i < 14; i++) nq_nibble(4'h5);
+    nq_nibble(4'h6);
+    nq_nibble(4'hE);
+    nq_bytes(f);
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    nq_clear();
+    for (int i = 0; i < 12; i++) nq_nibble(4'h5);
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    nq_clear();
+    nq_preamble(15);
+    nq_er[6] = 1'b1;
+    nq_bytes(f);
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    repeat (6) phy_drive(4'hE, 1'b0, 1'b1);
+    phy_idle(IPG_NIBBLES);
+    rx_expect_none("ignored bursts");
+    f = good_frame(64);
+    phy_frame(f);
+    rx_expect(f, RSN_OK, M_EXACT, "after ignored bursts");
+
+    // Receive disabled: counted by the port, nothing passed
+    cfg_rx_enable = 1'b0;
+    f = good_frame(64);
+    phy_frame(f);
+    mib_expect(MIB_DROP_BASE + RSN_RX_DISABLED);
+    rx_expect_none("receive disabled");
+    cfg_rx_enable = 1'b1;
+    f = good_frame(64);
+    phy_frame(f);
+    rx_expect(f, RSN_OK, M_EXACT, "receive enabled again");
+
+    // Jabber guard at 100 bytes per burst
+    cfg_jabber_limit = 16'd100;
+    f = good_frame(200);
+    phy_frame(f);
+    rx_expect(f, RSN_JABBER, M_PREFIX, "jabber");
+    mib_expect(MIB_RX_CUTOFF);
+    if (!sts_rx_cut) fail("sts_rx_cut not set by jabber");
+
+    // while cut off: counted as disabled, and a second long burst does not cut again
+    f = good_frame(64);
+    phy_frame(f);
+    mib_expect(MIB_DROP_BASE + RSN_RX_DISABLED);
+    f = good_frame(150);
+    phy_frame(f);
+    mib_expect(MIB_DROP_BASE + RSN_RX_DISABLED);
+    rx_expect_none("cut off");
+
+    // re-enable in the preamble of a burst: that burst is still refused
+    f = good_frame(64);
+    nq_clear();
+    nq_preamble(40);
+    nq_bytes(f);
+    fork
+      phy_send();
+      begin
+        repeat (8) @(negedge mii_rx_clk);
+        pulse_rx_reenable();
+        core_cycles(2);
+        if (sts_rx_cut) fail("sts_rx_cut still set after re-enable");
+      end
+    join
+    phy_idle(IPG_NIBBLES);
+    mib_expect(MIB_RX_REENABLE);
+    mib_expect(MIB_DROP_BASE + RSN_RX_DISABLED);
+    rx_expect_none("re-enable during a burst");
+    f = good_frame(90);
+    phy_frame(f);
+    rx_expect(f, RSN_OK, M_EXACT, "after re-enable");
+    cfg_jabber_limit = 16'h07D0;
+
+    // Receive timeout: the PHY stops its clock in mid-frame, then finishes the burst
+    f = good_frame(100);
+    nq_frame(f);
+    fork
+      phy_send();
+      begin
+        repeat (16 + 60) @(negedge mii_rx_clk);
+        rx_clk_run = 1'b0;
+        #(20000);
+        if (rx_got.size() != 1) fail("no timeout while the clock is stopped");
+        rx_clk_run = 1'b1;
+      end
+    join
+    phy_idle(IPG_NIBBLES);
+    rx_expect(f, RSN_RX_TIMEOUT, M_PREFIX, "receive timeout");
+    rx_expect_none("rest of a timed-out burst");
+    f = good_frame(64);
+    phy_frame(f);
+    rx_expect(f, RSN_OK, M_EXACT, "after timeout");
+
+    // Receive reset in mid-frame, released while the burst still runs
+    f = good_frame(200);
+    nq_frame(f);
+    saw_in_reset = 1'b0;
+    fork
+      phy_send();
+      begin
+        repeat (16 + 100) @(negedge mii_rx_clk);
+        rst_rx_n = 1'b0;
+        #(3000);
+        saw_in_reset = sts_rx_in_reset;
+        rst_rx_n = 1'b1;
+      end
+    join
+    phy_idle(IPG_NIBBLES);
+    if (!saw_in_reset) fail("sts_rx_in_reset not set during receive reset");
+    rx_expect(f, RSN_RX_RESET, M_PREFIX, "receive reset");
+    rx_expect_none("rest of the burst after receive reset");
+    if (sts_rx_in_reset) fail("sts_rx_in_reset stays set");
+    f = good_frame(64);
+    phy_frame(f);
+    rx_expect(f, RSN_OK, M_EXACT, "after receive reset");
+
+    rx_done = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Transmit sequence
+
+  bit tx_done = 1'b0;
+
+  task automatic tx_send(bytes_t f, bit fcs_gen, string what, int exact_idle = -1);
+    bytes_t w = wire_frame(f, fcs_gen);
+    tx_drive(f, fcs_gen);
+    tx_expect(w, T_EXACT, what, exact_idle);
+    mib_expect(MIB_TX_FRAMES, w.size());
+  endtask
+
+  task automatic tx_sequence(bytes_t first);
+    bytes_t f;
+    bytes_t w;
+    bytes_t q[4];
+    bit saw;
+
+    // the frame offered in the first cycle after reset leaves after the walk
+    tx_expect(wire_frame(first, 1'b1), T_EXACT, "frame offered at reset");
+    mib_expect(MIB_TX_FRAMES, 64);
+    if (tx_taken_before_init) fail("transmit beat taken before the walk ended");
+
+    // FCS present, FCS generated, padding
+    tx_send(good_frame(64), 1'b0, "64 bytes with FCS");
+    tx_send(good_frame(1522), 1'b0, "1522 bytes with FCS");
+    tx_send(random_bytes(60), 1'b1, "60 bytes, FCS generated");
+    tx_send(random_bytes(20), 1'b1, "20 bytes, padded");
+    tx_send(random_bytes(1), 1'b1, "1 byte, padded");
+    tx_send(random_bytes(100), 1'b1, "100 bytes, FCS generated");
+
+    // Back to back: the gap is exactly 12 bytes
+    foreach (q[i]) q[i] = random_bytes(60 + 7 * i);
+    fork
+      foreach (q[i]) tx_drive(q[i], 1'b1);
+      foreach (q[i]) begin
+        w = wire_frame(q[i], 1'b1);
+        tx_expect(w, T_EXACT, $sformatf("back to back %0d", i), (i == 0) ? -1 : IPG_NIBBLES);
+        mib_expect(MIB_TX_FRAMES, w.size());
+      end
+    join
+
+    // Underrun: the stream stalls after byte 40; the rest of the frame is taken and dropped
+    f = good_frame(100);
+    fork
+      tx_drive(f, 1'b0, 40, 30000.0);
+      tx_expect(f, T_ERROR, "underrun");
+    join
+    mib_expect(MIB_TX_UNDERRUN);
+    if (sts_port_down) fail("port down after underrun");
+    tx_send(good_frame(80), 1'b0, "after underrun");
+
+    // Transmit disabled: port down, frames taken and dropped
+    cfg_tx_enable = 1'b0;
+    core_cycles(2);
+    if (!sts_port_down) fail("port not down with transmit disabled");
+    tx_drive(good_frame(64), 1'b0);
+    #(30000);
+    tx_expect_none("transmit disabled");
+    cfg_tx_enable = 1'b1;
+    core_cycles(2);
+    if (sts_port_down) fail("port still down after enable");
+    tx_send(good_frame(64), 1'b0, "transmit enabled again");
+
+    // Watchdog, byte limit: 100 bytes per transmission
+    cfg_tx_max_bytes = 16'd100;
+    f = good_frame(150);
+    fork
+      tx_drive(f, 1'b0);
+      tx_expect(f, T_ERROR, "byte limit");
+    join
+    mib_expect(MIB_TX_CUTOFF);
+    core_cycles(2);
+    if (!sts_tx_cut || !sts_port_down) fail("byte limit did not cut transmit off");
+    tx_drive(good_frame(64), 1'b0);
+    #(20000);
+    tx_expect_none("cut off by byte limit");
+    cfg_tx_max_bytes = 16'h0640;
+    pulse_tx_reenable();
+    mib_expect(MIB_TX_REENABLE);
+    core_cycles(2);
+    if (sts_tx_cut) fail("sts_tx_cut still set after re-enable");
+    while (sts_port_down) core_cycles(1);
+    tx_send(good_frame(64), 1'b0, "after byte limit re-enable");
+
+    // Watchdog, stall: the PHY stops its clock in mid-frame; nothing of that frame is sent
+    // after the clock comes back
+    f = good_frame(200);
+    fork
+      tx_drive(f, 1'b0);
+      begin
+        while (!mii_tx_en) @(negedge mii_tx_clk);
+        repeat (120) @(negedge mii_tx_clk);
+        tx_clk_run = 1'b0;
+        #(20000);
+        if (!sts_tx_cut || !sts_port_down) fail("stall did not cut transmit off");
+        if (mii_tx_en) fail("tx_en still high after a stall cut-off");
+        tx_quiet   = 1'b1;
+        tx_clk_run = 1'b1;
+      end
+    join
+    mib_expect(MIB_TX_CUTOFF);
+    tx_drive(good_frame(64), 1'b0);
+    #(40000);
+    tx_expect(f, T_TRUNC, "stalled frame");
+    tx_expect_none("after the stall");
+    tx_quiet = 1'b0;
+    pulse_tx_reenable();
+    mib_expect(MIB_TX_REENABLE);
+    while (sts_port_down) core_cycles(1);
+    tx_send(good_frame(64), 1'b0, "after stall re-enable");
+
+    // Re-enable write while not cut off still counts
+    pulse_tx_reenable();
+    mib_expect(MIB_TX_REENABLE);
+
+    // Transmit reset in mid-frame
+    f   = good_frame(300);
+    saw = 1'b0;
+    fork
+      tx_drive(f, 1'b0);
+      begin
+        while (!mii_tx_en) @(negedge mii_tx_clk);
+        repeat (200) @(negedge mii_tx_clk);
+        rst_tx_n = 1'b0;
+        #(5000);
+        saw = sts_tx_in_reset && sts_port_down;
+        #(20000);
+        rst_tx_n = 1'b1;
+      end
+    join
+    if (!saw) fail("transmit reset did not take the port down");
+    tx_expect(f, T_TRUNC, "frame cut by transmit reset");
+    while (sts_port_down) core_cycles(1);
+    tx_send(good_frame(64), 1'b0, "after transmit reset");
+
+    tx_done = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Main
+
+  initial begin
+    bytes_t first;
+    crc_init();
+    first = random_bytes(50);
+
+    // Line domains leave reset first; the core follows. A transmit frame is offered in the
+    // first cycle after core reset, while a receive burst is already on the wire.
+    #(1);
+    rst_core_n = 1'b0;
+    rst_rx_n   = 1'b0;
+    rst_tx_n   = 1'b0;
+    fork
+      begin
+        #(300);
+        rst_rx_n = 1'b1;
+        rst_tx_n = 1'b1;
+        #(700);
+        @(negedge clk_core);
+        rst_core_n = 1'b1;
+        core_cycles(INIT_CYCLES);
+        init_done = 1'b1;
+      end
+      begin
+        #(500);
+        rx_sequence();
+      end
+      begin
+        @(posedge clk_core iff rst_core_n);
+        tx_drive(first, 1'b1);
+      end
+    join_none
+
+    @(posedge init_done);
+    tx_sequence(first);
+    wait (rx_done);
+    mib_check("all counter events");
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #(20ms);
+    fail("timeout");
+  end
+
+endmodule

@@ -1,0 +1,16 @@
++incdir+rtl/include
+rtl/common/icn_sync.v
+rtl/common/icn_reset_sync.v
+rtl/common/icn_cdc_fifo.v
+rtl/common/icn_crc32.v
+rtl/common/icn_sync_fifo.v
+rtl/mac/icn_mac_rx_line.v
+rtl/mac/icn_trunk_mac_rx.v
+rtl/mac/icn_mac_fcs_check.v
+rtl/mac/icn_mac_fcs_gen.v
+rtl/mac/icn_mac_tx_codec.v
+rtl/mac/icn_mac_tx_line.v
+rtl/mac/icn_mac_mib_queue.v
+rtl/mac/icn_trunk_port.v
+dv/sva/icn_trunk_port_sva.sv
+dv/unit/trunk_mac/tb_trunk_mac.sv

@@ -1,0 +1,762 @@
+// Trunk port testbench: GMII PHY model, line-rate traffic both ways, errors and resets
+`timescale 1ns / 1ps
+
+module tb_trunk_mac;
+
+  // Reason codes and counters as the interface specification numbers them
+  localparam int RSN_OK = 0;
+  localparam int RSN_FCS = 1;
+  localparam int RSN_RUNT = 2;
+  localparam int RSN_OVERSIZE = 3;
+  localparam int RSN_RX_ERROR = 4;
+  localparam int RSN_RX_RESET = 8;
+  localparam int RSN_RX_DISABLED = 21;
+
+  localparam int MIB_TX_FRAMES = 3;
+  localparam int MIB_TX_UNDERRUN = 6;
+  localparam int MIB_DROP_BASE = 32;
+
+  // Line timing: 125 MHz, receive 100 ppm fast, transmit 100 ppm slow
+  localparam real CORE_HALF = 1.25;
+  localparam real RX_HALF = 4.0 * (1.0 - 100.0e-6);
+  localparam real TX_HALF = 4.0 * (1.0 + 100.0e-6);
+  localparam int IPG_BYTES = 12;
+  localparam int INIT_CYCLES = 4200;
+
+  typedef byte unsigned bytes_t[$];
+
+  // ---------------------------------------------------------------------------------------
+  // Clocks and DUT
+
+  logic        clk_core = 1'b0;
+  logic        gmii_rx_clk = 1'b0;
+  logic        gmii_tx_clk = 1'b0;
+
+  // resets start high so that their fall resets the random initial state
+  logic        rst_core_n = 1'b1;
+  logic        init_done = 1'b0;
+  logic        rst_rx_n = 1'b1;
+  logic        rst_tx_n = 1'b1;
+
+  logic [ 7:0] gmii_rxd = 8'd0;
+  logic        gmii_rx_dv = 1'b0;
+  logic        gmii_rx_er = 1'b0;
+  wire         gmii_gtx_clk;
+  wire  [ 7:0] gmii_txd;
+  wire         gmii_tx_en;
+  wire         gmii_tx_er;
+
+  wire         rx_valid;
+  wire  [ 7:0] rx_data;
+  wire         rx_first;
+  wire         rx_end;
+  wire  [ 4:0] rx_status;
+
+  logic        tx_valid = 1'b0;
+  wire         tx_ready;
+  logic [ 7:0] tx_data = 8'd0;
+  logic        tx_first = 1'b0;
+  logic        tx_last = 1'b0;
+  logic        tx_fcs_gen = 1'b0;
+
+  logic        cfg_rx_enable = 1'b1;
+  logic        cfg_tx_enable = 1'b1;
+
+  wire         sts_rx_in_reset;
+  wire         sts_tx_in_reset;
+  wire         sts_port_down;
+
+  wire         mib_valid;
+  logic        mib_ready = 1'b0;
+  wire  [ 5:0] mib_counter;
+  wire  [15:0] mib_octets;
+
+  always #(CORE_HALF) clk_core = ~clk_core;
+
+  initial begin
+    #(1.37);
+    forever #(RX_HALF) gmii_rx_clk = ~gmii_rx_clk;
+  end
+
+  initial begin
+    #(2.71);
+    forever #(TX_HALF) gmii_tx_clk = ~gmii_tx_clk;
+  end
+
+  icn_trunk_port #(
+      .PORT(12)
+  ) dut (
+      .clk_core       (clk_core),
+      .rst_core_n     (rst_core_n),
+      .init_done      (init_done),
+      .gmii_rx_clk    (gmii_rx_clk),
+      .gmii_rxd       (gmii_rxd),
+      .gmii_rx_dv     (gmii_rx_dv),
+      .gmii_rx_er     (gmii_rx_er),
+      .gmii_tx_clk    (gmii_tx_clk),
+      .gmii_gtx_clk   (gmii_gtx_clk),
+      .gmii_txd       (gmii_txd),
+      .gmii_tx_en     (gmii_tx_en),
+      .gmii_tx_er     (gmii_tx_er),
+      .rst_rx_n       (rst_rx_n),
+      .rst_tx_n       (rst_tx_n),
+      .rx_valid       (rx_valid),
+      .rx_data        (rx_data),
+      .rx_first       (rx_first),
+      .rx_end         (rx_end),
+      .rx_status      (rx_status),
+      .tx_valid       (tx_valid),
+      .tx_ready       (tx_ready),
+      .tx_data        (tx_data),
+      .tx_first       (tx_first),
+      .tx_last        (tx_last),
+      .tx_fcs_gen     (tx_fcs_gen),
+      .cfg_rx_enable  (cfg_rx_enable),
+      .cfg_tx_enable  (cfg_tx_enable),
+      .sts_rx_in_reset(sts_rx_in_reset),
+      .sts_tx_in_reset(sts_tx_in_reset),
+      .sts_port_down  (sts_port_down),
+      .mib_valid      (mib_valid),
+      .mib_ready      (mib_ready),
+      .mib_counter    (mib_counter),
+      .mib_octets     (mib_octets)
+  );
+
+  // ---------------------------------------------------------------------------------------
+  // Failure reporting
+
+  int errors = 0;
+
+  function automatic void fail(string msg);
+    $display("TEST FAILED: %s (at %0t)", msg, $time);
+    errors++;
+    $fatal(1, msg);
+  endfunction
+
+  // gtx_clk is the transmit clock passed through
+  always @(gmii_tx_clk or gmii_gtx_clk) begin
+    #(0.01);
+    if (gmii_gtx_clk !== gmii_tx_clk) fail("gmii_gtx_clk differs from gmii_tx_clk");
+  end
+
+  // ---------------------------------------------------------------------------------------
+  // CRC-32, table driven, byte at a time
+
+  bit [31:0] crc_table[256];
+
+  function automatic void crc_init();
+    for (int i = 0; i < 256; i++) begin
+      bit [31:0] c = i;
+      for (int k = 0; k < 8; k++) c = c[0] ? ((c >> 1) ^ 32'hEDB88320) : (c >> 1);
+      crc_table[i] = c;
+    end
+  endfunction
+
+  function automatic bit [31:0] fcs_of(bytes_t b);
+    bit [31:0] c = 32'hFFFFFFFF;
+    foreach (b[i]) c = crc_table[(c^b[i])&8'hFF] ^ (c >> 8);
+    return ~c;
+  endfunction
+
+  function automatic bytes_t with_fcs(bytes_t b);
+    bytes_t r = b;
+    bit [31:0] f = fcs_of(b);
+    for (int i = 0; i < 4; i++) r.push_back(f[8*i+:8]);
+    return r;
+  endfunction
+
+  function automatic bytes_t random_bytes(int n);
+    bytes_t r;
+    for (int i = 0; i < n; i++) r.push_back(8'($urandom));
+    return r;
+  endfunction
+
+  // frame of len bytes including a good FCS
+  function automatic bytes_t good_frame(int len);
+    return with_fcs(random_bytes(len - 4));
+  endfunction
+
+  // what the transmitter must put on the wire for a stream frame
+  function automatic bytes_t wire_frame(bytes_t b, bit fcs_gen);
+    bytes_t r = b;
+    if (!fcs_gen) return r;
+    while (r.size() < 60) r.push_back(8'h00);
+    return with_fcs(r);
+  endfunction
+
+  // ---------------------------------------------------------------------------------------
+  // GMII PHY receive model: bytes change on the falling edge
+
+  bit [7:0] bq_data[$];
+  bit       bq_er  [$];
+
+  function automatic void bq_clear();
+    bq_data = {};
+    bq_er   = {};
+  endfunction
+
+  function automatic void bq_byte(bit [7:0] d, bit er = 1'b0);
+    bq_data.push_back(d);
+    bq_er.push_back(er);
+  endfunction
+
+  // count preamble bytes, then the SFD
+  function automatic void bq_preamble(int count);
+    for (int i = 0; i < count; i++) bq_byte(8'h55);
+    bq_byte(8'hD5);
+  endfunction
+
+  function automatic void bq_bytes(bytes_t b);
+    foreach (b[i]) bq_byte(b[i]);
+  endfunction
+
+  function automatic void bq_frame(bytes_t b);
+    bq_clear();
+    bq_preamble(7);
+    bq_bytes(b);
+  endfunction
+
+  task automatic phy_drive(bit [7:0] d, bit dv, bit er);
+    @(negedge gmii_rx_clk);
+    gmii_rxd   <= d;
+    gmii_rx_dv <= dv;
+    gmii_rx_er <= er;
+  endtask
+
+  task automatic phy_send();
+    foreach (bq_data[i]) phy_drive(bq_data[i], 1'b1, bq_er[i]);
+    phy_drive(8'h00, 1'b0, 1'b0);
+  endtask
+
+  task automatic phy_idle(int clocks);
+    repeat (clocks) phy_drive(8'h00, 1'b0, 1'b0);
+  endtask
+
+  // burst then the minimum gap
+  task automatic phy_frame(bytes_t b);
+    bq_frame(b);
+    phy_send();
+    phy_idle(IPG_BYTES - 1);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Receive stream monitor
+
+  class rx_rec;
+    bytes_t data;
+    int     status;
+  endclass
+
+  rx_rec  rx_got [$];
+  bytes_t rx_cur;
+
+  always @(posedge clk_core) begin
+    if (rx_valid) begin
+      if (rx_first) rx_cur = {};
+      rx_cur.push_back(rx_data);
+    end
+    if (rx_end) begin
+      rx_rec r;
+      r = new;
+      r.data = rx_cur;
+      r.status = int'(rx_status);
+      rx_got.push_back(r);
+      rx_cur = {};
+    end
+  end
+
+  localparam int M_EXACT = 0;  // every byte
+  localparam int M_PREFIX = 1;  // a nonempty prefix
+  localparam int M_FIRST = 2;  // exactly the first n bytes
+
+  task automatic rx_expect(bytes_t exp, int status, int mode, string what, int n = 0,
+                           bit before_end = 1'b0);
+    rx_rec r;
+    int waited = 0;
+    while (rx_got.size() == 0) begin
+      #(10);
+      waited += 10;
+      if (waited > 100000) fail($sformatf("%s: no receive frame", what));
+    end
+    r = rx_got.pop_front();
+    if (r.status != status) fail($sformatf("%s: status %0d, expected %0d", what, r.status, status));
+    case (mode)
+      M_EXACT: begin
+        if (r.data.size() != exp.size())
+          fail($sformatf("%s: %0d bytes, expected %0d", what, r.data.size(), exp.size()));
+      end
+      M_PREFIX: begin
+        if (r.data.size() == 0 || r.data.size() >= exp.size())
+          fail($sformatf("%s: %0d bytes is no prefix of %0d", what, r.data.size(), exp.size()));
+      end
+      default: begin
+        if (r.data.size() != n)
+          fail($sformatf("%s: %0d bytes, expected the first %0d", what, r.data.size(), n));
+      end
+    endcase
+    foreach (r.data[i])
+      if (r.data[i] != exp[i])
+        fail($sformatf("%s: byte %0d is %02x, expected %02x", what, i, r.data[i], exp[i]));
+    if (before_end && !gmii_rx_dv) fail($sformatf("%s: ended after the burst", what));
+  endtask
+
+  task automatic rx_expect_none(string what);
+    #(500);
+    if (rx_got.size() != 0) fail($sformatf("%s: unexpected receive frame", what));
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Counter events: random backpressure, compared as a multiset at the end
+
+  bit [21:0] mib_got[$];
+  bit [21:0] mib_exp[$];
+
+  always @(posedge clk_core) begin
+    if (mib_valid && mib_ready) mib_got.push_back({mib_counter, mib_octets});
+    mib_ready <= ($urandom_range(0, 3) != 0);
+  end
+
+  function automatic void mib_expect(int counter, int octets = 0);
+    mib_exp.push_back({counter[5:0], octets[15:0]});
+  endfunction
+
+  task automatic mib_check(string what);
+    bit [21:0] got[$];
+    bit [21:0] exp[$] = mib_exp;
+    #(500);
+    got = mib_got;
+    got.sort();
+    exp.sort();
+    if (got != exp) begin
+      foreach (exp[i]) $display("  expected counter %0d octets %0d", exp[i][21:16], exp[i][15:0]);
+      foreach (got[i]) $display("  got      counter %0d octets %0d", got[i][21:16], got[i][15:0]);
+      fail($sformatf("%s: counter events differ", what));
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Transmit stream driver
+
+  bit tx_taken_before_init = 1'b0;
+
+  always @(posedge clk_core) begin
+    if (tx_valid && tx_ready && !init_done) tx_taken_before_init <= 1'b1;
+  end
+
+  // stall_at: byte index before which valid drops for stall_ns
+  task automatic tx_drive(bytes_t d, bit fcs_gen, int stall_at = -1, real stall_ns = 0.0);
+    @(posedge clk_core);
+    for (int i = 0; i < d.size(); i++) begin
+      if (i == stall_at) begin
+        tx_valid <= 1'b0;
+        #(stall_ns);
+        @(posedge clk_core);
+      end
+      tx_valid   <= 1'b1;
+      tx_data    <= d[i];
+      tx_first   <= (i == 0);
+      tx_last    <= (i == d.size() - 1);
+      tx_fcs_gen <= fcs_gen;
+      @(posedge clk_core);
+      while (!tx_ready) @(posedge clk_core);
+    end
+    tx_valid <= 1'b0;
+    tx_first <= 1'b0;
+    tx_last  <= 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Transmit line monitor: the PHY samples at the rising edge, outputs are stable by the
+  // falling edge
+
+  class tx_burst;
+    bit [7:0] data        [$];
+    bit       er          [$];
+    int       idle_before;
+  endclass
+
+  tx_burst tx_got         [$];
+  tx_burst tx_cur;
+  int      tx_idle = 1000;
+  bit      tx_in = 1'b0;
+
+  always @(negedge gmii_tx_clk) begin
+    if (gmii_tx_en) begin
+      if (!tx_in) begin
+        tx_cur = new;
+        tx_cur.idle_before = tx_idle;
+        tx_in = 1'b1;
+      end
+      tx_cur.data.push_back(gmii_txd);
+      tx_cur.er.push_back(gmii_tx_er);
+    end else begin
+      if (gmii_tx_er) fail("tx_er without tx_en");
+      if (tx_in) begin
+        tx_got.push_back(tx_cur);
+        tx_in   = 1'b0;
+        tx_idle = 0;
+      end
+      tx_idle++;
+    end
+  end
+
+  // tx_en must be low at once whenever the transmit domain or the core is in reset. Before the
+  // first line clock the outputs still hold their random initial values.
+  bit tx_clocked = 1'b0;
+
+  always @(posedge gmii_tx_clk) tx_clocked <= 1'b1;
+
+  always @(gmii_tx_en or rst_tx_n or rst_core_n) begin
+    #(0.5);
+    if (tx_clocked && gmii_tx_en && (!rst_tx_n || !rst_core_n)) fail("tx_en during reset");
+  end
+
+  function automatic void line_bytes(bytes_t b, ref bit [7:0] n[$]);
+    n = {};
+    for (int i = 0; i < 7; i++) n.push_back(8'h55);
+    n.push_back(8'hD5);
+    foreach (b[i]) n.push_back(b[i]);
+  endfunction
+
+  localparam int T_EXACT = 0;  // whole frame without error
+  localparam int T_ERROR = 1;  // a correct prefix, then tx_er to the end
+  localparam int T_TRUNC = 2;  // a correct prefix without error
+
+  task automatic tx_expect(bytes_t wire_bytes, int mode, string what, int exact_idle = -1);
+    tx_burst b;
+    bit [7:0] exp[$];
+    int first_er = -1;
+    int waited = 0;
+    while (tx_got.size() == 0) begin
+      #(10);
+      waited += 10;
+      if (waited > 100000) fail($sformatf("%s: no transmit burst", what));
+    end
+    b = tx_got.pop_front();
+    line_bytes(wire_bytes, exp);
+    foreach (b.er[i]) if (b.er[i] && first_er < 0) first_er = i;
+    case (mode)
+      T_EXACT: begin
+        if (first_er >= 0) fail($sformatf("%s: tx_er at byte %0d", what, first_er));
+        if (b.data.size() != exp.size())
+          fail($sformatf("%s: %0d bytes, expected %0d", what, b.data.size(), exp.size()));
+        if (b.idle_before < IPG_BYTES) fail($sformatf("%s: gap of %0d bytes", what, b.idle_before));
+        if (exact_idle >= 0 && b.idle_before != exact_idle)
+          fail($sformatf("%s: gap of %0d bytes, expected %0d", what, b.idle_before, exact_idle));
+        foreach (exp[i])
+        if (b.data[i] != exp[i])
+          fail($sformatf("%s: byte %0d is %02x, expected %02x", what, i, b.data[i], exp[i]));
+      end
+      T_ERROR: begin
+        if (first_er < 1) fail($sformatf("%s: no tx_er after data", what));
+        for (int i = first_er; i < b.er.size(); i++)
+        if (!b.er[i]) fail($sformatf("%s: tx_er drops at byte %0d", what, i));
+        for (int i = 0; i < first_er; i++)
+        if (i >= exp.size() || b.data[i] != exp[i])
+          fail($sformatf("%s: byte %0d wrong before the error", what, i));
+        if (first_er >= exp.size()) fail($sformatf("%s: error after the whole frame", what));
+      end
+      default: begin
+        if (first_er >= 0) fail($sformatf("%s: unexpected tx_er", what));
+        if (b.data.size() >= exp.size()) fail($sformatf("%s: burst not truncated", what));
+        foreach (b.data[i]) if (b.data[i] != exp[i]) fail($sformatf("%s: byte %0d wrong", what, i));
+      end
+    endcase
+  endtask
+
+  task automatic tx_expect_none(string what);
+    if (tx_got.size() != 0 || tx_in) fail($sformatf("%s: unexpected transmit burst", what));
+  endtask
+
+  task automatic core_cycles(int n);
+    repeat (n) @(posedge clk_core);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Receive sequence
+
+  bit rx_done = 1'b0;
+
+  task automatic rx_sequence();
+    bytes_t f;
+    bytes_t burst[$];
+    bit saw_in_reset;
+    int sizes[8] = '{64, 1522, 65, 64, 100, 1518, 64, 64};
+
+    // A frame on the wire across the end of the walk is lost, uncounted
+    f = good_frame(400);
+    bq_frame(f);
+    fork
+      phy_send();
+      begin
+        repeat (50) @(posedge clk_core);
+        init_done = 1'b1;
+      end
+    join
+    phy_idle(IPG_BYTES - 1);
+    rx_expect_none("frame across the end of the walk");
+
+    // Line rate, 12-byte gaps
+    for (int rep = 0; rep < 3; rep++) begin
+      bytes_t frames[8];
+      foreach (frames[i]) frames[i] = good_frame(sizes[i]);
+      fork
+        foreach (frames[i]) phy_frame(frames[i]);
+        foreach (frames[i])
+        rx_expect(frames[i], RSN_OK, M_EXACT, $sformatf("line rate %0d bytes", sizes[i]));
+      join
+    end
+
+    // Errors
+    f = good_frame(64);
+    f[33] ^= 8'h80;
+    phy_frame(f);
+    rx_expect(f, RSN_FCS, M_EXACT, "bad FCS");
+    f = good_frame(63);
+    phy_frame(f);
+    rx_expect(f, RSN_RUNT, M_EXACT, "63 bytes");
+    f = good_frame(100);
+    bq_frame(f);
+    bq_er[8+60] = 1'b1;
+    phy_send();
+    phy_idle(IPG_BYTES);
+    rx_expect(f, RSN_RX_ERROR, M_EXACT, "rx_er in frame");
+    f = good_frame(40);
+    f[0] ^= 8'h01;
+    bq_frame(f);
+    bq_er[8+39] = 1'b1;
+    phy_send();
+    phy_idle(IPG_BYTES);
+    rx_expect(f, RSN_RX_ERROR, M_EXACT, "rx_er in a runt with bad FCS");
+
+    // Oversize ends at byte 1523 while the burst still runs, and is not cut off
+    f = good_frame(1540);
+    fork
+      phy_frame(f);
+      rx_expect(f, RSN_OVERSIZE, M_FIRST, "1540 bytes", 1522, 1'b1);
+    join
+    f = good_frame(3000);
+    phy_frame(f);
+    rx_expect(f, RSN_OVERSIZE, M_FIRST, "3000 bytes", 1522);
+    f = good_frame(64);
+    phy_frame(f);
+    rx_expect(f, RSN_OK, M_EXACT, "after oversize");
+
+    // SFD and nothing after it: counted by the port itself as a runt
+    bq_clear();
+    bq_preamble(7);
+    phy_send();
+    phy_idle(IPG_BYTES);
+    mib_expect(MIB_DROP_BASE + RSN_RUNT);
+    rx_expect_none("SFD without bytes");
+
+    // Shortest preamble
+    f = good_frame(64);
+    bq_clear();
+    bq_preamble(1);
+    bq_bytes(f);
+    phy_send();
+    phy_idle(IPG_BYTES);
+    rx_expect(f, RSN_OK, M_EXACT, "one preamble byte");
+
+    // Ignored bursts: no preamble, garbage before the SFD, SMD-S0, no SFD, rx_er in the
+    // preamble, false carrier
+    f = good_frame(64);
+    bq_clear();
+    bq_preamble(0);
+    bq_bytes(f);
+    phy_send();
+    phy_idle(IPG_BYTES);
+    bq_clear();
+    bq_byte(8'h55);
+    bq_byte(8'h12);
+    bq_preamble(5);
+    bq_bytes(f);
+    phy_send();
+    phy_idle(IPG_BYTES);
+    bq_clear();
+    repeat (7) bq_byte(8'h55);
+    bq_byte(8'hE6);
+    bq_bytes(f);
+    phy_send();
+    phy_idle(IPG_BYTES);
+    bq_clear();
+    repeat (9) bq_byte(8'h55);
+    phy_send();
+    phy_idle(IPG_BYTES);
+    bq_clear();
+    bq_preamble(7);
+    bq_er[3] = 1'b1;
+    bq_bytes(f);
+    phy_send();
+    phy_idle(IPG_BYTES);
+    repeat (5) phy_drive(8'h0E, 1'b0, 1'b1);
+    phy_idle(IPG_BYTES);
+    rx_expect_none("ignored bursts");
+
+    // Receive disabled
+    cfg_rx_enable = 1'b0;
+    f = good_frame(64);
+    phy_frame(f);
+    mib_expect(MIB_DROP_BASE + RSN_RX_DISABLED);
+    rx_expect_none("receive disabled");
+    cfg_rx_enable = 1'b1;
+    f = good_frame(64);
+    phy_frame(f);
+    rx_expect(f, RSN_OK, M_EXACT, "receive enabled again");
+
+    // Receive reset in mid-frame, released while the burst still runs
+    f = good_frame(1000);
+    bq_frame(f);
+    saw_in_reset = 1'b0;
+    fork
+      phy_send();
+      begin
+        repeat (300) @(negedge gmii_rx_clk);
+        rst_rx_n = 1'b0;
+        #(200);
+        saw_in_reset = sts_rx_in_reset;
+        rst_rx_n = 1'b1;
+      end
+    join
+    phy_idle(IPG_BYTES);
+    if (!saw_in_reset) fail("sts_rx_in_reset not set during receive reset");
+    rx_expect(f, RSN_RX_RESET, M_PREFIX, "receive reset");
+    rx_expect_none("rest of the burst after receive reset");
+    f = good_frame(64);
+    phy_frame(f);
+    rx_expect(f, RSN_OK, M_EXACT, "after receive reset");
+
+    rx_done = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Transmit sequence
+
+  bit tx_done = 1'b0;
+
+  task automatic tx_send(bytes_t f, bit fcs_gen, string what, int exact_idle = -1);
+    bytes_t w = wire_frame(f, fcs_gen);
+    tx_drive(f, fcs_gen);
+    tx_expect(w, T_EXACT, what, exact_idle);
+    mib_expect(MIB_TX_FRAMES, w.size());
+  endtask
+
+  task automatic tx_sequence(bytes_t first);
+    bytes_t f;
+    bit saw;
+    bit fcs_gen[12];
+    bytes_t q[12];
+
+    // the frame offered in the first cycle after reset leaves after the walk
+    tx_expect(wire_frame(first, 1'b1), T_EXACT, "frame offered at reset");
+    mib_expect(MIB_TX_FRAMES, 64);
+    if (tx_taken_before_init) fail("transmit beat taken before the walk ended");
+
+    // Line rate: frames queued back to back leave with exactly 12 idle bytes between them
+    for (int rep = 0; rep < 3; rep++) begin
+      foreach (q[i]) begin
+        fcs_gen[i] = (i % 3 == 1);
+        q[i] = fcs_gen[i] ? random_bytes(i == 4 ? 17 : 40 + 97 * i) : good_frame(64 + 131 * i);
+      end
+      q[0] = good_frame(1522);
+      fork
+        foreach (q[i]) tx_drive(q[i], fcs_gen[i]);
+        foreach (q[i]) begin
+          bytes_t w = wire_frame(q[i], fcs_gen[i]);
+          tx_expect(w, T_EXACT, $sformatf("line rate %0d", i), (i == 0) ? -1 : IPG_BYTES);
+          mib_expect(MIB_TX_FRAMES, w.size());
+        end
+      join
+    end
+
+    // Underrun: the stream stalls after byte 200; the rest is taken and dropped
+    f = good_frame(400);
+    fork
+      tx_drive(f, 1'b0, 200, 500.0);
+      tx_expect(f, T_ERROR, "underrun");
+    join
+    mib_expect(MIB_TX_UNDERRUN);
+    if (sts_port_down) fail("port down after underrun");
+    tx_send(good_frame(80), 1'b0, "after underrun");
+
+    // Transmit disabled: port down, frames taken and dropped
+    cfg_tx_enable = 1'b0;
+    core_cycles(2);
+    if (!sts_port_down) fail("port not down with transmit disabled");
+    tx_drive(good_frame(64), 1'b0);
+    #(2000);
+    tx_expect_none("transmit disabled");
+    cfg_tx_enable = 1'b1;
+    core_cycles(2);
+    if (sts_port_down) fail("port still down after enable");
+    tx_send(good_frame(64), 1'b0, "transmit enabled again");
+
+    // Transmit reset in mid-frame
+    f   = good_frame(1500);
+    saw = 1'b0;
+    fork
+      tx_drive(f, 1'b0);
+      begin
+        while (!gmii_tx_en) @(negedge gmii_tx_clk);
+        repeat (300) @(negedge gmii_tx_clk);
+        rst_tx_n = 1'b0;
+        #(100);
+        saw = sts_tx_in_reset && sts_port_down;
+        #(2000);
+        rst_tx_n = 1'b1;
+      end
+    join
+    if (!saw) fail("transmit reset did not take the port down");
+    tx_expect(f, T_TRUNC, "frame cut by transmit reset");
+    while (sts_port_down) core_cycles(1);
+    tx_send(good_frame(64), 1'b0, "after transmit reset");
+
+    tx_done = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Main
+
+  initial begin
+    bytes_t first;
+    crc_init();
+    first = random_bytes(33);
+
+    // Line domains leave reset first; the core follows. A transmit frame is offered in the
+    // first cycle after core reset.
+    #(1);
+    rst_core_n = 1'b0;
+    rst_rx_n   = 1'b0;
+    rst_tx_n   = 1'b0;
+    fork
+      begin
+        #(30);
+        rst_rx_n = 1'b1;
+        rst_tx_n = 1'b1;
+        #(70);
+        @(negedge clk_core);
+        rst_core_n = 1'b1;
+        core_cycles(INIT_CYCLES);
+        rx_sequence();
+      end
+      begin
+        @(posedge clk_core iff rst_core_n);
+        tx_drive(first, 1'b1);
+      end
+    join_none
+
+    @(posedge init_done);
+    tx_sequence(first);
+    wait (rx_done);
+    mib_check("all counter events");
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #(5ms);
+    fail("timeout");
+  end
+
+endmodule

@@ -1,0 +1,241 @@
+// Transmit codec: frames the byte stream with preamble, SFD and the inter-packet gap and writes
+// {tx_er, tx_en, data} entries into the transmit FIFO, one entry per line clock, LANE_W bits
+// wide (4 on MII, 8 on GMII). The gap is written as idle entries, so its length on the line
+// is exact. Writes are paced to keep at most IN_FLIGHT entries in the FIFO, which bounds the
+// latency of the crossing. An underrun reported by the line half ends the frame and the rest
+// of it is taken and dropped.
+
+module icn_mac_tx_codec #(
+    parameter LANE_W    = 4,
+    parameter PTR_W     = 3,
+    parameter IN_FLIGHT = 4
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire port_down,
+
+    // byte stream
+    input  wire       in_valid,
+    output wire       in_ready,
+    input  wire [7:0] in_data,
+    input  wire       in_last,
+
+    // transmit FIFO write half
+    input  wire              fifo_in_reset,
+    input  wire [   PTR_W:0] fifo_level,
+    output wire              fifo_wr_en,
+    output wire [LANE_W+1:0] fifo_wr_data,
+
+    // line half report
+    input wire underrun,
+
+    // watchdog
+    output wire tx_busy,
+    output wire line_byte,
+
+    // events
+    output reg        ev_frame,
+    output reg [15:0] ev_octets,
+    output reg        ev_underrun
+);
+
+  // shared constants, not all of them used here
+  /* verilator lint_off UNUSEDPARAM */
+  `include "icn_smd_codes.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam LANES = 8 / LANE_W;
+  localparam [0:0] LAST_LANE = (LANES == 2) ? 1'b1 : 1'b0;
+  localparam [3:0] SFD_INDEX = 4'd7;
+  localparam [3:0] IPG_LAST = 4'd11;
+  localparam [PTR_W:0] LEVEL_LIMIT = IN_FLIGHT;
+
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_PRE = 3'd1;
+  localparam [2:0] ST_DATA = 3'd2;
+  localparam [2:0] ST_ERR = 3'd3;
+  localparam [2:0] ST_IPG = 3'd4;
+
+  reg  [      2:0] txc_state_q;
+  reg  [      0:0] txc_lane_q;
+  reg  [      3:0] txc_index_q;
+  reg  [      7:0] txc_byte_q;
+  reg              txc_byte_last_q;
+  reg              txc_have_q;
+  reg              txc_took_last_q;
+  reg              txc_discard_q;
+  reg              txc_bad_q;
+  reg  [     15:0] txc_octets_q;
+
+  wire             txc_sending = (txc_state_q == ST_PRE) || (txc_state_q == ST_DATA);
+  wire             txc_last_lane = (txc_lane_q == LAST_LANE);
+
+  // Pacing is registered for timing. The level plus this cycle's write is an upper bound of
+  // the next level, since reads only lower it.
+  reg              txc_room_q;
+  wire [PTR_W+1:0] txc_level_bound = {1'b0, fifo_level} + {{(PTR_W + 1) {1'b0}}, fifo_wr_en};
+  wire             txc_pace = txc_room_q && !fifo_in_reset;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) txc_room_q <= 1'b0;
+    else txc_room_q <= !fifo_in_reset && (txc_level_bound < {1'b0, LEVEL_LIMIT});
+  end
+
+  // Entry for the current lane
+  reg       ent_avail;
+  reg       ent_en;
+  reg       ent_er;
+  reg [7:0] ent_byte;
+
+  always @(*) begin
+    ent_avail = 1'b0;
+    ent_en    = 1'b0;
+    ent_er    = 1'b0;
+    ent_byte  = 8'd0;
+    case (txc_state_q)
+      ST_PRE: begin
+        ent_avail = 1'b1;
+        ent_en    = 1'b1;
+        ent_byte  = (txc_index_q == SFD_INDEX) ? ICN_SFD : ICN_PREAMBLE;
+      end
+      ST_DATA: begin
+        ent_avail = txc_have_q;
+        ent_en    = 1'b1;
+        ent_byte  = txc_byte_q;
+      end
+      ST_ERR: begin
+        ent_avail = 1'b1;
+        ent_en    = 1'b1;
+        ent_er    = 1'b1;
+      end
+      ST_IPG: begin
+        ent_avail = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  wire [LANE_W-1:0] ent_lane = ent_byte[LANE_W*txc_lane_q+:LANE_W];
+
+  // no write in the cycle a frame is abandoned
+  wire txc_abandon = txc_sending && (port_down || underrun);
+
+  assign fifo_wr_en = ent_avail && txc_pace && !txc_abandon;
+  assign fifo_wr_data = {ent_er, ent_en, ent_lane};
+
+  assign tx_busy = txc_sending || (txc_state_q == ST_ERR);
+  assign line_byte = fifo_wr_en && txc_sending && (txc_lane_q == 1'b0);
+
+  // Byte intake: prefetch during the preamble, one byte ahead in the frame
+  wire txc_load = txc_sending && !txc_have_q && !txc_took_last_q && !port_down && !underrun;
+  assign in_ready = txc_discard_q || txc_load;
+  wire in_take = in_valid && in_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txc_state_q     <= ST_IDLE;
+      txc_lane_q      <= 1'b0;
+      txc_index_q     <= 4'd0;
+      txc_byte_q      <= 8'd0;
+      txc_byte_last_q <= 1'b0;
+      txc_have_q      <= 1'b0;
+      txc_took_last_q <= 1'b0;
+      txc_discard_q   <= 1'b0;
+      txc_bad_q       <= 1'b0;
+      txc_octets_q    <= 16'd0;
+      ev_frame        <= 1'b0;
+      ev_octets       <= 16'd0;
+      ev_underrun     <= 1'b0;
+    end else begin
+      ev_frame    <= 1'b0;
+      ev_underrun <= 1'b0;
+
+      if (fifo_in_reset) begin
+        // FIFO contents are gone: start over
+        txc_state_q   <= ST_IDLE;
+        txc_lane_q    <= 1'b0;
+        txc_have_q    <= 1'b0;
+        txc_discard_q <= 1'b0;
+
+      end else if (txc_sending && port_down) begin
+        // port went down in mid-frame: end it with tx_er, the intake drops the rest
+        txc_state_q   <= ST_ERR;
+        txc_lane_q    <= 1'b0;
+        txc_have_q    <= 1'b0;
+        txc_discard_q <= 1'b0;
+        txc_bad_q     <= 1'b1;
+
+      end else if (underrun && txc_sending) begin
+        // line ran dry: close with the gap and drop the rest of the frame
+        ev_underrun   <= 1'b1;
+        txc_bad_q     <= 1'b1;
+        txc_state_q   <= ST_IPG;
+        txc_lane_q    <= 1'b0;
+        txc_index_q   <= 4'd0;
+        txc_have_q    <= 1'b0;
+        txc_discard_q <= !txc_took_last_q;
+
+      end else begin
+        // a late report for the frame whose gap is being written
+        if (underrun && txc_state_q == ST_IPG && !txc_bad_q) begin
+          ev_underrun <= 1'b1;
+          txc_bad_q   <= 1'b1;
+        end
+
+        if (in_take) begin
+          if (txc_discard_q) begin
+            if (in_last) txc_discard_q <= 1'b0;
+          end else begin
+            txc_byte_q      <= in_data;
+            txc_byte_last_q <= in_last;
+            txc_have_q      <= 1'b1;
+            txc_took_last_q <= in_last;
+          end
+        end
+
+        if (fifo_wr_en) begin
+          txc_lane_q <= txc_last_lane ? 1'b0 : txc_lane_q + 1'b1;
+          if (txc_last_lane) begin
+            case (txc_state_q)
+              ST_PRE: begin
+                txc_index_q <= txc_index_q + 4'd1;
+                if (txc_index_q == SFD_INDEX) txc_state_q <= ST_DATA;
+              end
+              ST_DATA: begin
+                txc_have_q   <= 1'b0;
+                txc_octets_q <= txc_octets_q + 16'd1;
+                if (txc_byte_last_q) begin
+                  txc_state_q <= ST_IPG;
+                  txc_index_q <= 4'd0;
+                end
+              end
+              ST_ERR: begin
+                txc_state_q <= ST_IPG;
+                txc_index_q <= 4'd0;
+              end
+              default: begin
+                txc_index_q <= txc_index_q + 4'd1;
+                if (txc_index_q == IPG_LAST) begin
+                  txc_state_q <= ST_IDLE;
+                  ev_frame    <= !txc_bad_q;
+                  ev_octets   <= txc_octets_q;
+                end
+              end
+            endcase
+          end
+        end
+
+        // next frame
+        if (txc_state_q == ST_IDLE && in_valid && !txc_discard_q && !port_down) begin
+          txc_state_q     <= ST_PRE;
+          txc_lane_q      <= 1'b0;
+          txc_index_q     <= 4'd0;
+          txc_took_last_q <= 1'b0;
+          txc_bad_q       <= 1'b0;
+          txc_octets_q    <= 16'd0;
+        end
+      end
+    end
+  end
+
+endmodule
