@@ -15,7 +15,7 @@ TOP_TESTS := $(shell sed -e 's/#.*//' dv/tests/top_tests.txt 2>/dev/null)
 
 VFLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
              --x-assign unique --x-initial unique -O2 -CFLAGS -O1
-LINT_WAIVE := -Wno-DECLFILENAME
+LINT_WAIVE := rtl/lint.vlt
 
 .PHONY: all lint elab test unit top mutants reg-header model clean
 
@@ -24,8 +24,8 @@ all: lint elab test
 # Lint: full build and the layout configuration
 lint:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -f $(RTL_F) -f $(MODELS_F) --top-module icn_switch
-	$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -f $(RTL_F) -f $(MODELS_F) --top-module icn_switch \
-	    -GNUM_SPUR=4 -GNUM_TRUNK=1
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) rtl/lint_layout.vlt -f $(RTL_F) -f $(MODELS_F) \
+	    --top-module icn_switch -GNUM_SPUR=4 -GNUM_TRUNK=1
 	$(SLANG) -f $(RTL_F) -f $(MODELS_F) --top icn_switch
 	$(SLANG) -f $(RTL_F) -f $(MODELS_F) --top icn_switch -G NUM_SPUR=4 -G NUM_TRUNK=1
 

@@ -85,6 +85,8 @@ module icn_bqm_admit (
   reg [NW*NP-1:0] a2_qcells_q;
 
   integer port_idx;
+  integer pass_idx;
+  integer rank_idx;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) a2_valid_q <= 1'b0;
     else a2_valid_q <= a1_valid_q;
@@ -104,10 +106,10 @@ module icn_bqm_admit (
   // A2: rules 1 to 3 per copy
   reg [ICN_MASK_W-1:0] a2_pass;
   always @(*) begin
-    for (port_idx = 0; port_idx < NP; port_idx = port_idx + 1)
-    a2_pass[port_idx] = a2_mask_q[port_idx] && a2_cells_ok_q && !a2_room_q[NW]
-          && (a2_qcells_q[NW*port_idx+:NW] <= a2_room_q[NW-1:0])
-          && (a2_qframes_q[NW*port_idx+:NW] < cfg_frame_limit);
+    for (pass_idx = 0; pass_idx < NP; pass_idx = pass_idx + 1)
+    a2_pass[pass_idx] = a2_mask_q[pass_idx] && a2_cells_ok_q && !a2_room_q[NW]
+          && (a2_qcells_q[NW*pass_idx+:NW] <= a2_room_q[NW-1:0])
+          && (a2_qframes_q[NW*pass_idx+:NW] < cfg_frame_limit);
   end
 
   reg                  a3_valid_q;
@@ -129,9 +131,9 @@ module icn_bqm_admit (
   reg [           3:0] a3_rank;
   always @(*) begin
     a3_rank = 4'd0;
-    for (port_idx = 0; port_idx < NP; port_idx = port_idx + 1) begin
-      a3_accept[port_idx] = a3_pass_q[port_idx] && (a3_rank < a3_allow_q);
-      a3_rank = a3_rank + {3'd0, a3_pass_q[port_idx]};
+    for (rank_idx = 0; rank_idx < NP; rank_idx = rank_idx + 1) begin
+      a3_accept[rank_idx] = a3_pass_q[rank_idx] && (a3_rank < a3_allow_q);
+      a3_rank = a3_rank + {3'd0, a3_pass_q[rank_idx]};
     end
   end
 

@@ -278,13 +278,14 @@ module icn_bqm_qm (
 
   reg [ ICN_PORT_W-1:0] deq_port;
   reg [ICN_CLASS_W-1:0] deq_pick_class;
+  integer               pick_idx;
   always @(*) begin
     deq_port = {ICN_PORT_W{1'b0}};
     deq_pick_class = {ICN_CLASS_W{1'b0}};
-    for (deq_idx = 0; deq_idx < 15; deq_idx = deq_idx + 1)
-    if (deq_pick[deq_idx]) begin
-      deq_port = deq_idx[ICN_PORT_W-1:0];
-      deq_pick_class = deq_slot_class_q[deq_idx];
+    for (pick_idx = 0; pick_idx < 15; pick_idx = pick_idx + 1)
+    if (deq_pick[pick_idx]) begin
+      deq_port = pick_idx[ICN_PORT_W-1:0];
+      deq_pick_class = deq_slot_class_q[pick_idx];
     end
   end
 

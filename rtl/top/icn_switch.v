@@ -57,7 +57,10 @@ module icn_switch #(
     output wire        ptp_time_valid
 );
 
+  // the include file declares more constants than the top uses
+  /* verilator lint_off UNUSEDPARAM */
   `include "icn_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam NP = ICN_NUM_PORTS;
   localparam MIB_SRC_FE = 0;
@@ -93,7 +96,10 @@ module icn_switch #(
   wire [     NP-1:0] port_tx_first;
   wire [     NP-1:0] port_tx_last;
   wire [     NP-1:0] port_tx_fcs_gen;
+  // only the host port takes the ingress port of a frame
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [   NP*4-1:0] port_tx_inport;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Port state
   wire [     NP-1:0] port_down;
@@ -108,8 +114,11 @@ module icn_switch #(
   wire [  NP*12-1:0] cfg_pvid;
   wire [   NP*3-1:0] cfg_default_pcp;
   wire [  NP*24-1:0] cfg_pcp_map;
+  // trunks and the host port have no guards to re-enable
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [     NP-1:0] cfg_rx_reenable;
   wire [     NP-1:0] cfg_tx_reenable;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [       15:0] cfg_jabber_limit;
   wire [       15:0] cfg_rx_timeout;
   wire [       15:0] cfg_tx_stall;
@@ -123,7 +132,10 @@ module icn_switch #(
   wire [16*MIB_NUM_SRC-1:0] mib_ev_octets;
 
   // Configuration bus
+  // regions 0, 1 and 8 to 15 have no unit behind the bus
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [       15:0] cfg_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire               cfg_we;
   wire [       11:0] cfg_addr;
   wire [       31:0] cfg_wdata;
@@ -206,8 +218,11 @@ module icn_switch #(
   wire [     NP-1:0] post_valid;
   wire [     NP-1:0] post_ready;
   wire [  NP*11-1:0] post_cell;
+  // only the host writer carries a directed mask and class
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [  NP*15-1:0] post_dir_mask;
   wire [   NP*3-1:0] post_dir_class;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [       14:0] host_post_mask;
   wire [        2:0] host_post_class;
   wire               hdr_done_valid;
@@ -250,7 +265,10 @@ module icn_switch #(
   wire               irq_host_rx;
   wire               irq_host_tx;
   wire               irq_pps;
+  // the gate engines that take time steps are not built
+  /* verilator lint_off UNUSEDSIGNAL */
   wire               time_step;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Spur ports
   genvar p;
@@ -432,9 +450,16 @@ module icn_switch #(
         wire       exp_sel_valid;
         wire       exp_sel_ready;
         wire [2:0] exp_sel_class;
+        // the preemptable reader comes with the merge sublayer
+        /* verilator lint_off UNUSEDSIGNAL */
         wire       pre_sel_valid;
         wire [2:0] pre_sel_class;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        // reader activity is a debug view only
+        /* verilator lint_off UNUSEDSIGNAL */
         wire       reader_busy;
+        /* verilator lint_on UNUSEDSIGNAL */
 
         icn_bqm_writer #(
             .PORT(p)
