@@ -27,7 +27,38 @@ OPERATORS = [
 CONTROL = re.compile(r"\b(if|else|case|state|valid|ready|req|gnt|grant|busy|full|empty|done|enable)\b|\?")
 SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire\s*\[|reg\s*\[|module|endmodule|assert|cover)")
 
-HEADER = "id\tunit\tkind\tfile\tline\told\tnew\ttest\n"
+HEADER = (
+    "# Deliberate test bugs. Each row is a one-line fault that is applied to a copy of the tree,\n"
+    "# never to the product, and run against the test in its last column, which must fail.\n"
+    "# Shares of the 30 rows: common 3, mac 5, bqm 6, egress 5, decision 6, sw 5.\n"
+    "id\tunit\tkind\tfile\tline\told\tnew\ttest\n"
+)
+
+# The test that should catch a fault in each file: the unit's own testbench
+TEST_OF = [
+    (r"icn_cdc_fifo|icn_sync\.|icn_reset_sync", "unit-cdc_fifo"),
+    (r"rtl/common/", "unit-common"),
+    (r"icn_spur_|icn_mac_", "unit-spur_mac"),
+    (r"icn_trunk_", "unit-trunk_mac"),
+    (r"icn_bqm_writer", "unit-writer"),
+    (r"icn_bqm_reader|icn_egress_editor", "unit-reader"),
+    (r"icn_sched", "unit-sched"),
+    (r"rtl/bqm/", "unit-bqm"),
+    (r"icn_hdr", "unit-hdr"),
+    (r"icn_fwd", "unit-fdb"),
+    (r"icn_fe\.", "unit-fe"),
+    (r"icn_regs", "unit-regs"),
+    (r"icn_mib", "unit-mib"),
+    (r"icn_host", "unit-host"),
+    (r"icn_time", "unit-time"),
+]
+
+
+def test_of(path):
+    for pattern, test in TEST_OF:
+        if re.search(pattern, str(path)):
+            return test
+    raise SystemExit(f"no test for {path}")
 
 
 def candidates(files):
@@ -49,7 +80,6 @@ def main():
     parser.add_argument("--unit", required=True)
     parser.add_argument("--files", nargs="+", required=True)
     parser.add_argument("--count", type=int, required=True)
-    parser.add_argument("--test", required=True)
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--seed", default="inconnu-tsn")
     args = parser.parse_args()
@@ -71,12 +101,13 @@ def main():
     table = pathlib.Path(args.table)
     if not table.exists():
         table.write_text(HEADER)
-    existing = table.read_text().splitlines()[1:]
+    existing = [row for row in table.read_text().splitlines()[1:] if row and not row.startswith("#")
+                and not row.startswith("id\t")]
     next_id = len(existing) + 1
     with table.open("a") as out:
         for path, number, text, old, new, kind in picked:
             mutated = text.replace(old, new, 1)
-            out.write(f"M{next_id:02d}\t{args.unit}\t{kind}\t{path}\t{number}\t{text}\t{mutated}\t{args.test}\n")
+            out.write(f"M{next_id:02d}\t{args.unit}\t{kind}\t{path}\t{number}\t{text}\t{mutated}\t{test_of(path)}\n")
             next_id += 1
 
 

@@ -5,14 +5,12 @@
 set -u
 cd "$(dirname "$0")/../.."
 out=${BUILD:-build}/mutants
+jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
-results=$out/results.tsv
-: > "$results"
-killed=0; survived=0; unbuilt=0
 
-while IFS=$'\t' read -r id unit kind file line old new test; do
-  [ "$id" = "id" ] && continue
-  copy=$out/$id
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy=$out/$id
   rm -rf "$copy" && mkdir -p "$copy"
   cp -r rtl dv Makefile "$copy"/
 
@@ -28,25 +26,42 @@ lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
   then
-    echo -e "$id\tline gone" | tee -a "$results"; unbuilt=$((unbuilt + 1)); continue
+    echo -e "$id\tline gone"
+    return
   fi
 
-  if ! make -C "$copy" --no-print-directory -s "build-$test" BUILD="$copy/build" > "$copy/build.out" 2>&1; then
-    echo -e "$id\tdoes not build" | tee -a "$results"; unbuilt=$((unbuilt + 1)); continue
+  if ! make -C "$copy" --no-print-directory -s "build-$test" BUILD="$copy/build" JOBS=1 \
+      > "$copy/build.out" 2>&1; then
+    echo -e "$id\tdoes not build"
+    return
   fi
-  timeout 900 make -C "$copy" --no-print-directory -s "$test" BUILD="$copy/build" > "$copy/run.out" 2>&1
-  rc=$?
+  timeout 900 make -C "$copy" --no-print-directory -s "$test" BUILD="$copy/build" JOBS=1 \
+    > "$copy/run.out" 2>&1
+  local rc=$?
   if [ $rc -eq 124 ]; then
-    echo -e "$id\tsurvived (wall-clock time-out)" | tee -a "$results"; survived=$((survived + 1))
+    echo -e "$id\tsurvived (wall-clock time-out)"
   elif [ $rc -ne 0 ]; then
-    echo -e "$id\tkilled by $test" | tee -a "$results"; killed=$((killed + 1))
-  elif grep -q "^$id\b" dv/mutants/waivers.txt 2>/dev/null; then
-    echo -e "$id\tsurvived, waived" | tee -a "$results"
+    echo -e "$id\tkilled by $test"
+  elif grep -q "^$id[[:space:]]" dv/mutants/waivers.txt 2>/dev/null; then
+    echo -e "$id\twaived"
   else
-    echo -e "$id\tsurvived" | tee -a "$results"; survived=$((survived + 1))
+    echo -e "$id\tsurvived"
   fi
   rm -rf "$copy/build"
-done < dv/mutants/mutants.tsv
+}
 
+# one job per row, at most $jobs at once
+while IFS=$'\t' read -r id unit kind file line old new test; do
+  case "$id" in id | "#"* | "") continue ;; esac
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" > "$out/$id.result" &
+done < dv/mutants/mutants.tsv
+wait
+
+cat "$out"/M*.result | sort > "$out/results.tsv"
+cat "$out/results.tsv"
+killed=$(grep -c 'killed' "$out/results.tsv")
+survived=$(grep -c 'survived' "$out/results.tsv")
+unbuilt=$(grep -c 'line gone\|does not build' "$out/results.tsv")
 echo "mutants: $killed killed, $survived survived, $unbuilt not built"
-[ $survived -eq 0 ] && [ $unbuilt -eq 0 ]
+[ "$survived" -eq 0 ] && [ "$unbuilt" -eq 0 ]
