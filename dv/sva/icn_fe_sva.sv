@@ -29,6 +29,7 @@ module icn_fe_sva (
     input logic        free_ready,
     input logic [10:0] free_head,
     input logic [10:0] free_tail,
+    input logic [ 3:0] free_cells,
     input logic        mib_valid,
     input logic        mib_ready,
     input logic [ 3:0] mib_port,
@@ -62,7 +63,13 @@ module icn_fe_sva (
   a_enq_hold :
   assert property (enq_valid && !enq_ready |=> enq_valid && $stable({enq_head, enq_mask}));
   a_free_hold :
-  assert property (free_valid && !free_ready |=> free_valid && $stable({free_head, free_tail}));
+  assert property (free_valid && !free_ready |=> free_valid && $stable(
+      {free_head, free_tail, free_cells}
+  ));
+
+  // Only a frame that holds cells is freed
+  a_free_cells :
+  assert property (free_valid |-> free_cells != 4'd0);
   a_mib_hold :
   assert property (mib_valid && !mib_ready |=> mib_valid && $stable(
       {mib_port, mib_counter, mib_octets}
@@ -117,6 +124,7 @@ bind icn_fe icn_fe_sva u_fe_sva (
     .free_ready    (free_ready),
     .free_head     (free_head),
     .free_tail     (free_tail),
+    .free_cells    (free_cells),
     .mib_valid     (mib_valid),
     .mib_ready     (mib_ready),
     .mib_port      (mib_port),

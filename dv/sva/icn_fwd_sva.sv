@@ -165,6 +165,10 @@ module icn_hdr_sva (
   a_fdb_room :
   assert property (fdb_lu_rvalid |-> hdr_rq_in_ready);
 
+  // No result sends a frame back to its ingress port, the host port included
+  a_no_self :
+  assert property (fi_valid |-> !fi_data[fi_data[61:58]]);
+
   // The VLAN answer arrives with the frame that asked for it
   a_vlan_align :
   assert property (hdr_v2_valid_q && !hdr_v2_host |-> vlan_rd_rvalid);

@@ -69,16 +69,15 @@ module icn_bqm_writer #(
   localparam [CNT_W-1:0] CNT_FULL = 2'd2;
   localparam [ICN_LEN_W-1:0] HDR_LAST_BYTE = ICN_HDR_BYTES - 1;
 
-  integer                   i;
 
   // Input register
-  reg                       wr_in_valid_q;
-  reg                       wr_in_first_q;
-  reg                       wr_in_end_q;
-  reg     [            7:0] wr_in_data_q;
-  reg     [            4:0] wr_in_status_q;
-  reg     [ ICN_MASK_W-1:0] wr_in_dir_mask_q;
-  reg     [ICN_CLASS_W-1:0] wr_in_dir_class_q;
+  reg                   wr_in_valid_q;
+  reg                   wr_in_first_q;
+  reg                   wr_in_end_q;
+  reg [            7:0] wr_in_data_q;
+  reg [            4:0] wr_in_status_q;
+  reg [ ICN_MASK_W-1:0] wr_in_dir_mask_q;
+  reg [ICN_CLASS_W-1:0] wr_in_dir_class_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,6 +251,7 @@ module icn_bqm_writer #(
     end
   end
 
+  integer lane_idx;
   always @(posedge clk) begin
     if (wr_take_spare) wr_cell_q <= wr_spare_cell_q;
     if (wr_in_first_q) begin
@@ -264,8 +264,8 @@ module icn_bqm_writer #(
     if (wr_in_valid_q && (wr_lane == 3'd0))
       wr_pack_addr_q <= {(wr_take_spare ? wr_spare_cell_q : wr_cell_q), wr_idx[6:3]};
 
-    for (i = 0; i < ICN_WORD_BYTES; i = i + 1) begin
-      if (wr_in_valid_q && (wr_lane == i[2:0])) wr_pack_q[8*i+:8] <= wr_in_data_q;
+    for (lane_idx = 0; lane_idx < ICN_WORD_BYTES; lane_idx = lane_idx + 1) begin
+      if (wr_in_valid_q && (wr_lane == lane_idx[2:0])) wr_pack_q[8*lane_idx+:8] <= wr_in_data_q;
     end
 
     if (wr_in_valid_q && (wr_idx >= 11'd6) && (wr_idx < 11'd12))
@@ -289,18 +289,19 @@ module icn_bqm_writer #(
   assign post_dir_mask = wr_post_mask_q[wr_post_rptr_q];
   assign post_dir_class = wr_post_class_q[wr_post_rptr_q];
 
+  integer post_idx;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_post_wptr_q <= 1'b0;
       wr_post_rptr_q <= 1'b0;
-      for (i = 0; i < 2; i = i + 1) begin
-        wr_post_valid_q[i] <= 1'b0;
-        wr_post_wait_q[i]  <= CNT_ZERO;
+      for (post_idx = 0; post_idx < 2; post_idx = post_idx + 1) begin
+        wr_post_valid_q[post_idx] <= 1'b0;
+        wr_post_wait_q[post_idx]  <= CNT_ZERO;
       end
     end else begin
-      for (i = 0; i < 2; i = i + 1) begin
-        if (wr_stage_pop && (wr_post_wait_q[i] != CNT_ZERO))
-          wr_post_wait_q[i] <= wr_post_wait_q[i] - CNT_ONE;
+      for (post_idx = 0; post_idx < 2; post_idx = post_idx + 1) begin
+        if (wr_stage_pop && (wr_post_wait_q[post_idx] != CNT_ZERO))
+          wr_post_wait_q[post_idx] <= wr_post_wait_q[post_idx] - CNT_ONE;
       end
       if (wr_post_pop) begin
         wr_post_valid_q[wr_post_rptr_q] <= 1'b0;
@@ -352,23 +353,24 @@ module icn_bqm_writer #(
   assign ev_status = wr_slot_status_q[wr_slot_rptr_q];
   assign ev_sa = wr_slot_sa_q[wr_slot_rptr_q];
 
+  integer slot_idx;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_slot_wptr_q <= 1'b0;
       wr_slot_rptr_q <= 1'b0;
-      for (i = 0; i < 2; i = i + 1) begin
-        wr_slot_valid_q[i] <= 1'b0;
-        wr_slot_done_q[i]  <= 1'b0;
-        wr_slot_link_q[i]  <= 1'b0;
-        wr_slot_wait_q[i]  <= CNT_ZERO;
+      for (slot_idx = 0; slot_idx < 2; slot_idx = slot_idx + 1) begin
+        wr_slot_valid_q[slot_idx] <= 1'b0;
+        wr_slot_done_q[slot_idx]  <= 1'b0;
+        wr_slot_link_q[slot_idx]  <= 1'b0;
+        wr_slot_wait_q[slot_idx]  <= CNT_ZERO;
       end
     end else begin
-      for (i = 0; i < 2; i = i + 1) begin
-        if (done_valid && wr_slot_valid_q[i] && (done_cell == wr_slot_head_q[i]))
-          wr_slot_done_q[i] <= 1'b1;
-        if (link_wr_gnt) wr_slot_link_q[i] <= 1'b0;
-        if (wr_stage_pop && (wr_slot_wait_q[i] != CNT_ZERO))
-          wr_slot_wait_q[i] <= wr_slot_wait_q[i] - CNT_ONE;
+      for (slot_idx = 0; slot_idx < 2; slot_idx = slot_idx + 1) begin
+        if (done_valid && wr_slot_valid_q[slot_idx] && (done_cell == wr_slot_head_q[slot_idx]))
+          wr_slot_done_q[slot_idx] <= 1'b1;
+        if (link_wr_gnt) wr_slot_link_q[slot_idx] <= 1'b0;
+        if (wr_stage_pop && (wr_slot_wait_q[slot_idx] != CNT_ZERO))
+          wr_slot_wait_q[slot_idx] <= wr_slot_wait_q[slot_idx] - CNT_ONE;
       end
       if (wr_slot_pop) begin
         wr_slot_valid_q[wr_slot_rptr_q] <= 1'b0;

@@ -113,7 +113,10 @@ module icn_fe (
   wire           fe_a_free = !fe_a_valid_q || fe_a_move;
 
   wire [ NP-1:0] fe_ev_grant;
+  // the event is selected by the one-hot grant, so the index is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [    3:0] fe_ev_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire           fe_ev_any;
 
   icn_arb_rr #(
@@ -131,23 +134,33 @@ module icn_fe (
 
   assign ev_ready = fe_a_free ? fe_ev_grant : {NP{1'b0}};
 
+  // Winner's event through an AND-OR select on the one-hot grant
+  reg     [F_W-1:0] fe_ev_pick;
+  integer           port_idx;
+  always @(*) begin
+    fe_ev_pick = {F_W{1'b0}};
+    for (port_idx = 0; port_idx < NP; port_idx = port_idx + 1) begin
+      if (fe_ev_grant[port_idx]) begin
+        fe_ev_pick = fe_ev_pick | {
+          ev_sa[48*port_idx+:48],
+          ev_status[5*port_idx+:5],
+          ev_cells[4*port_idx+:4],
+          ev_len[11*port_idx+:11],
+          ev_tail[11*port_idx+:11],
+          ev_head[11*port_idx+:11],
+          port_idx[3:0]
+        };
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_a_valid_q <= 1'b0;
       fe_a_q       <= {F_W{1'b0}};
     end else if (fe_a_free) begin
       fe_a_valid_q <= fe_ev_any;
-      if (fe_ev_any) begin
-        fe_a_q <= {
-          ev_sa[48*fe_ev_idx+:48],
-          ev_status[5*fe_ev_idx+:5],
-          ev_cells[4*fe_ev_idx+:4],
-          ev_len[11*fe_ev_idx+:11],
-          ev_tail[11*fe_ev_idx+:11],
-          ev_head[11*fe_ev_idx+:11],
-          fe_ev_idx
-        };
-      end
+      if (fe_ev_any) fe_a_q <= fe_ev_pick;
     end
   end
 
@@ -238,18 +251,23 @@ module icn_fe (
   wire           fe_n_hdr_drop = fe_n_reason != ICN_RSN_OK;
   wire           fe_n_cells_any = fe_fq[F_CELLS_LSB+:4] != 4'd0;
 
+  // A frame dropped for want of a cell was good on the wire, so it also counts as received
+  wire           fe_n_rx_good = fe_fq_ok || (fe_n_status == ICN_RSN_NO_BUFFER);
+  wire           fe_n_in_drop = !fe_fq_ok || fe_n_hdr_drop;
+  wire [    4:0] fe_n_in_reason = fe_fq_ok ? fe_n_reason : fe_n_status;
+
   reg  [B_W-1:0] fe_n_count;
   always @(*) begin
     fe_n_count = {B_W{1'b0}};
     fe_n_count[B_PORT_LSB+:4] = fe_n_port;
-    if (!fe_fq_ok) begin
+    if (!fe_n_rx_good) begin
       fe_n_count[B_COUNTER_LSB+:6] = ICN_MIB_DROP_BASE + {1'b0, fe_n_status};
     end else begin
       fe_n_count[B_COUNTER_LSB+:6] = ICN_MIB_RX_FRAMES;
       fe_n_count[B_OCTETS_LSB+:11] = fe_fq[F_LEN_LSB+:11];
-      if (fe_n_hdr_drop) begin
+      if (fe_n_in_drop) begin
         fe_n_count[B_MASK_LSB+:15]    = 15'd1 << fe_n_port;
-        fe_n_count[B_MCOUNTER_LSB+:6] = ICN_MIB_DROP_BASE + {1'b0, fe_n_reason};
+        fe_n_count[B_MCOUNTER_LSB+:6] = ICN_MIB_DROP_BASE + {1'b0, fe_n_in_reason};
       end else begin
         fe_n_count[B_MASK_LSB+:15]    = fe_n_down;
         fe_n_count[B_DOWN_LSB+:15]    = fe_n_down;
@@ -395,15 +413,23 @@ module icn_fe (
 
   assign fe_cq_pop = fe_s_empty && fe_cq_valid;
 
-  reg     [3:0] fe_s_low;
-  integer       i;
+  // Lowest port of the mask, as a one-hot and as a number. The number is ORed from the
+  // one-hot so no priority chain sits in front of the counter select.
+  reg     [14:0] fe_s_low_bit;
+  reg     [ 3:0] fe_s_low;
+  reg            fe_s_below;
+  integer        i;
   always @(*) begin
-    fe_s_low = 4'd0;
-    for (i = NP - 1; i >= 0; i = i - 1) if (fe_s_mask_q[i]) fe_s_low = i[3:0];
+    fe_s_below = 1'b0;
+    fe_s_low   = 4'd0;
+    for (i = 0; i < NP; i = i + 1) begin
+      fe_s_low_bit[i] = fe_s_mask_q[i] && !fe_s_below;
+      fe_s_below      = fe_s_below || fe_s_mask_q[i];
+      if (fe_s_low_bit[i]) fe_s_low = fe_s_low | i[3:0];
+    end
   end
 
-  wire [14:0] fe_s_low_bit = 15'd1 << fe_s_low;
-  wire [ 5:0] fe_s_low_counter = |(fe_s_down_q & fe_s_low_bit) ? CNT_PORT_DOWN :
+  wire [5:0] fe_s_low_counter = |(fe_s_down_q & fe_s_low_bit) ? CNT_PORT_DOWN :
       |(fe_s_nodesc_q & fe_s_low_bit) ? CNT_NO_DESC : fe_s_mcounter_q;
 
   always @(posedge clk or negedge rst_n) begin

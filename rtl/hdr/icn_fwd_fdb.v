@@ -254,14 +254,14 @@ module icn_fwd_fdb #(
   reg     [        1:0] fdb_wb_way;
   reg     [ENTRY_W-1:0] fdb_wb_entry;
 
-  integer               w;
+  integer               wb_idx;
   always @(*) begin
     fdb_wb_way   = 2'd0;
     fdb_wb_entry = fdb_wb_data_q[0+:ENTRY_W];
-    for (w = WAYS - 1; w >= 0; w = w - 1) begin
-      if (fdb_wb_sel[w]) begin
-        fdb_wb_way   = w[1:0];
-        fdb_wb_entry = fdb_wb_data_q[w*ENTRY_W+:ENTRY_W];
+    for (wb_idx = WAYS - 1; wb_idx >= 0; wb_idx = wb_idx - 1) begin
+      if (fdb_wb_sel[wb_idx]) begin
+        fdb_wb_way   = wb_idx[1:0];
+        fdb_wb_entry = fdb_wb_data_q[wb_idx*ENTRY_W+:ENTRY_W];
       end
     end
   end
@@ -396,6 +396,7 @@ module icn_fwd_fdb #(
   reg [ENTRY_W-1:0] fdb_dc_way_entry;
   reg [ENTRY_W-1:0] fdb_dc_hit_entry;
   reg [ENTRY_W-1:0] fdb_dc_entry;
+  integer w;
 
   always @(*) begin
     fdb_dc_way_entry = {ENTRY_W{1'b0}};

@@ -91,6 +91,9 @@ module icn_fwd_regs (
       ((fdb_cmd_op_q == ICN_FDB_OP_LOOKUP) && cmd_found));
   wire fdb_set_status = cmd_rvalid && (fdb_cmd_op_q != ICN_FDB_OP_FLUSH);
 
+  // READ reports the valid bit of the entry it loads; the engine's found is a key match
+  wire fdb_found = (fdb_cmd_op_q == ICN_FDB_OP_READ) ? cmd_entry[E_VALID_BIT] : cmd_found;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fdb_mac_lo_q       <= 32'd0;
@@ -150,7 +153,7 @@ module icn_fwd_regs (
 
       // results
       if (fdb_set_status) begin
-        fdb_found_q <= cmd_found;
+        fdb_found_q <= fdb_found;
         fdb_full_q  <= cmd_full;
       end
       if (fdb_load_entry) begin

@@ -132,6 +132,32 @@ module icn_hdr (
 
   assign post_ready = hdr_can_take ? hdr_post_grant : {NP{1'b0}};
 
+  // Winner's cell and port settings through an AND-OR select on the one-hot grant, which keeps
+  // the index encoder off this path
+  reg     [10:0] hdr_post_cell;
+  reg            hdr_post_rx_en;
+  reg     [11:0] hdr_post_pvid;
+  reg     [ 2:0] hdr_post_pcp;
+  reg     [23:0] hdr_post_map;
+  integer        port_idx;
+
+  always @(*) begin
+    hdr_post_cell  = 11'd0;
+    hdr_post_rx_en = 1'b0;
+    hdr_post_pvid  = 12'd0;
+    hdr_post_pcp   = 3'd0;
+    hdr_post_map   = 24'd0;
+    for (port_idx = 0; port_idx < NP; port_idx = port_idx + 1) begin
+      if (hdr_post_grant[port_idx]) begin
+        hdr_post_cell  = hdr_post_cell | post_cell[11*port_idx+:11];
+        hdr_post_rx_en = hdr_post_rx_en | cfg_rx_enable[port_idx];
+        hdr_post_pvid  = hdr_post_pvid | cfg_pvid[12*port_idx+:12];
+        hdr_post_pcp   = hdr_post_pcp | cfg_default_pcp[3*port_idx+:3];
+        hdr_post_map   = hdr_post_map | cfg_pcp_map[24*port_idx+:24];
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hdr_rd_active_q <= 1'b0;
@@ -151,11 +177,11 @@ module icn_hdr (
         hdr_rd_active_q <= 1'b1;
         hdr_rd_word_q   <= 3'd0;
         hdr_rd_port_q   <= hdr_post_idx;
-        hdr_rd_cell_q   <= post_cell[11*hdr_post_idx+:11];
-        hdr_rd_rx_en_q  <= cfg_rx_enable[hdr_post_idx];
-        hdr_rd_pvid_q   <= cfg_pvid[12*hdr_post_idx+:12];
-        hdr_rd_pcp_q    <= cfg_default_pcp[3*hdr_post_idx+:3];
-        hdr_rd_map_q    <= cfg_pcp_map[24*hdr_post_idx+:24];
+        hdr_rd_cell_q   <= hdr_post_cell;
+        hdr_rd_rx_en_q  <= hdr_post_rx_en;
+        hdr_rd_pvid_q   <= hdr_post_pvid;
+        hdr_rd_pcp_q    <= hdr_post_pcp;
+        hdr_rd_map_q    <= hdr_post_map;
         hdr_rd_hmask_q  <= host_dir_mask;
         hdr_rd_hclass_q <= host_dir_class;
       end
@@ -371,7 +397,7 @@ module icn_hdr (
     hdr_f_result[ICN_HDR_VID_LSB+:12] = hdr_vq[P_VID_LSB+:12];
     hdr_f_result[ICN_HDR_PCP_LSB+:3] = hdr_vq[P_PCP_LSB+:3];
     if (hdr_vq_host) begin
-      hdr_f_result[ICN_HDR_FWD_LSB+:15] = hdr_vq[P_HMASK_LSB+:15];
+      hdr_f_result[ICN_HDR_FWD_LSB+:15] = hdr_vq[P_HMASK_LSB+:15] & ~hdr_f_inport;
       hdr_f_result[ICN_HDR_UNTAG_LSB+:15] = {15{1'b1}};
       hdr_f_result[ICN_HDR_TC_LSB+:3] = hdr_vq[P_HCLASS_LSB+:3];
     end else begin

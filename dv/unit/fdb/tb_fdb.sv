@@ -384,6 +384,7 @@ module tb_fdb;
           OP_READ: begin
             exp_load  = 1;
             exp_entry = model[cmd_index_pend[10:2]][cmd_index_pend[1:0]];
+            exp_found = exp_entry.valid;
           end
           OP_FLUSH: begin
             if (dut.u_fdb.cmd_index[10:2] != 9'(cmd_flush_next)) fail("flush bucket out of order");
@@ -476,6 +477,12 @@ module tb_fdb;
     end
   endtask
 
+  // A software VLAN write takes effect in the cycle it reaches the table, which is also where the
+  // header reads are ordered against it
+  bit vlan_wr_pend = 0;
+  bit [11:0] vlan_wr_vid;
+  bit [30:0] vlan_wr_val;
+
   // VLAN helpers
   task automatic vlan_rd_entry(input [11:0] vid, output [14:0] members, output [14:0] untagged,
                                output bit learn);
@@ -499,7 +506,11 @@ module tb_fdb;
     cfg_access(1, 1, REG_VLAN_VID, {20'd0, vid}, rd, err);
     cfg_access(1, 1, REG_VLAN_MEMBERS, {learn, 16'd0, members}, rd, err);
     cfg_access(1, 1, REG_VLAN_UNTAGGED, {17'd0, untagged}, rd, err);
+    vlan_wr_vid  = vid;
+    vlan_wr_val  = {learn, untagged, members};
+    vlan_wr_pend = 1;
     cfg_access(1, 1, REG_VLAN_CMD, 32'd2, rd, err);
+    check(!vlan_wr_pend, "VLAN write command acknowledged before the table was written");
     check(!err, "VLAN write command refused");
   endtask
 
@@ -518,6 +529,13 @@ module tb_fdb;
   int vlan_rd_age[$];
   always @(posedge clk) begin
     if (rst_n) begin
+      if (dut.u_vlan.vlan_init_done_q && dut.u_vlan.vlan_ram_en && dut.u_vlan.vlan_ram_we) begin
+        if (!vlan_wr_pend) fail("VLAN table written without a write command");
+        check(dut.u_vlan.vlan_ram_addr == vlan_wr_vid && dut.u_vlan.vlan_ram_wdata == vlan_wr_val,
+              "VLAN write command wrote the wrong entry");
+        vlan_model[int'(vlan_wr_vid)] = vlan_wr_val;
+        vlan_wr_pend = 0;
+      end
       foreach (vlan_rd_age[i]) vlan_rd_age[i]++;
       if (vlan_rd_valid) begin
         vlan_rd_age.push_back(0);
@@ -588,7 +606,6 @@ module tb_fdb;
       automatic bit [14:0] u = 15'($urandom());
       automatic bit l = 1'($urandom());
       vlan_wr_entry(12'(v), m, u, l);
-      vlan_model[v] = {l, u, m};
       vlan_rd_entry(12'(v), mem, unt, lrn);
       check({lrn, unt, mem} == {l, u, m}, $sformatf("VID %0d read back %h", v, {lrn, unt, mem}));
     end

@@ -51,6 +51,7 @@ module tb_fe;
   reg              free_ready;
   wire [     10:0] free_head;
   wire [     10:0] free_tail;
+  wire [      3:0] free_cells;
   reg  [     14:0] port_down = '0;
   wire             mib_valid;
   reg              mib_ready;
@@ -98,6 +99,7 @@ module tb_fe;
       .free_ready (free_ready),
       .free_head  (free_head),
       .free_tail  (free_tail),
+      .free_cells (free_cells),
       .port_down  (port_down),
       .mib_valid  (mib_valid),
       .mib_ready  (mib_ready),
@@ -204,7 +206,7 @@ module tb_fe;
   always @(posedge clk) begin
     fi_rvalid <= 1'b0;
     fi_hdr    <= 'x;
-    if (fi_req && fi_gnt) begin
+    if (rst_n && fi_req && fi_gnt) begin
       automatic int due = cycle + $urandom_range(1, 4);
       if (fi_q.size() > 0 && due <= fi_q[$].due) due = fi_q[$].due + 1;
       check(frame_info.exists(fi_cell), "frame info read of an unknown cell");
@@ -223,6 +225,8 @@ module tb_fe;
     bit [14:0] fwd = f.hdr[14:0];
     group_t g = new;
     groups.push_back(g);
+    // a frame without a free cell was good on the wire, so it also counts as received
+    if (f.status == 11) g.items.push_back('{port: f.port, counter: 0, octets: f.len});
     if (f.status != 0) begin
       g.items.push_back('{port: f.port, counter: 32 + f.status, octets: 0});
       if (f.cells != 0) exp_free_q.push_back(f);
@@ -308,7 +312,7 @@ module tb_fe;
           adm_group.items.push_back('{port: p, counter: cur_nodesc[p] ? 45 : 44, octets: 0});
       if (adm_group != null) adm_group.open = 0;
     end
-    if (enq_valid && enq_ready) begin
+    if (rst_n && enq_valid && enq_ready) begin
       automatic bit [14:0] acc = adm_acc_q.size() > 0 ? adm_acc_q.pop_front() : 15'h7FFF;
       check(adm_open, "enqueue without an admission");
       check(
@@ -351,8 +355,15 @@ module tb_fe;
         if (exp_free_q.size() == 0) check(0, "unexpected free");
         else begin
           automatic frame_t f = exp_free_q.pop_front();
-          check(free_head == f.head && free_tail == f.tail, $sformatf(
-                "free %0d..%0d, model %0d..%0d", free_head, free_tail, f.head, f.tail));
+          check(free_head == f.head && free_tail == f.tail && free_cells == f.cells, $sformatf(
+                "free %0d..%0d of %0d cells, model %0d..%0d of %0d",
+                free_head,
+                free_tail,
+                free_cells,
+                f.head,
+                f.tail,
+                f.cells
+                ));
           frees++;
           frames_done++;
         end

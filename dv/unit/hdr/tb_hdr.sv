@@ -122,7 +122,7 @@ module tb_hdr;
     buf_rdata <= rd_pipe_v[2] ? (buffer.exists(rd_pipe[2]) ? buffer[rd_pipe[2]] : 64'hDEAD) : 'x;
     rd_pipe_v[2] <= rd_pipe_v[1];
     rd_pipe[2] <= rd_pipe[1];
-    rd_pipe_v[1] <= buf_req && buf_gnt;
+    rd_pipe_v[1] <= rst_n && buf_req && buf_gnt;
     rd_pipe[1] <= buf_addr;
   end
 
@@ -131,7 +131,7 @@ module tb_hdr;
   bit [11:0] vlan_p1_vid;
   always @(posedge clk) begin
     bit [30:0] e;
-    vlan_p1     <= vlan_rd_valid;
+    vlan_p1     <= rst_n && vlan_rd_valid;
     vlan_p1_vid <= vlan_rd_vid;
     e = vlan_of(vlan_p1_vid);
     vlan_rd_rvalid   <= vlan_p1;
@@ -156,7 +156,7 @@ module tb_hdr;
   end
   always @(posedge clk) begin
     fdb_lu_rvalid <= 1'b0;
-    if (fdb_lu_valid && fdb_lu_ready) begin
+    if (rst_n && fdb_lu_valid && fdb_lu_ready) begin
       automatic int last_due = fdb_q.size() > 0 ? fdb_q[$].due : 0;
       automatic int due = cycle + $urandom_range(4, 9);
       automatic bit [59:0] key = {fdb_lu_vid, fdb_lu_mac};
@@ -213,7 +213,8 @@ module tb_hdr;
     r[44:33] = vid;
     r[47:45] = pcp;
     if (f.port == HOST) begin
-      r[14:0]  = f.hmask;
+      // an injected frame goes to its mask except the host port itself
+      r[14:0]  = f.hmask & ~15'h4000;
       r[29:15] = 15'h7FFF;
       r[32:30] = f.hclass;
       return r;

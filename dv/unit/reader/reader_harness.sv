@@ -1,6 +1,7 @@
 // One egress reader with models of its queues, frame info, link RAM, buffer and MAC.
 // MAC_MODE 0 stalls at random, MAC_MODE 1 takes a byte every 3.2 cycles like a trunk and flags
-// an underrun or a late frame start.
+// an underrun or a late frame start. The MAC model has no FIFO of its own, so it is stricter
+// than the trunk port by the few bytes its line FIFO holds.
 
 `timescale 1ns / 1ps
 
@@ -10,7 +11,8 @@ module reader_harness #(
     parameter NUM_FRAMES = 300,
     parameter BUF_DELAY  = 8,
     parameter SEED       = 1,
-    parameter FLUSH      = 1
+    parameter FLUSH      = 1,
+    parameter OUTAGE     = 0
 ) (
     input  wire clk,
     input  wire rst_n,
@@ -266,6 +268,8 @@ module reader_harness #(
   // Request models: each grant after a random delay, each answer after a fixed latency
   int deq_wait, deq_delay, fi_wait, fi_delay, link_wait, link_delay, buf_wait, buf_delay;
   int rel_wait, rel_delay;
+  longint last_outage = -1000;
+  int outages;
   assign deq_ready = deq_valid && (deq_wait >= deq_delay);
   assign fi_gnt    = fi_req && (fi_wait >= fi_delay);
   assign link_gnt  = link_req && (link_wait >= link_delay);
@@ -339,8 +343,14 @@ module reader_harness #(
         frames[f].reads++;
         if (frames[f].reads == (frames[f].len + 7) / 8) void'(read_order.pop_front());
         buf_due[cyc+3] = f;
-        buf_wait  <= 0;
-        buf_delay <= ($urandom_range(0, 3) == 0) ? BUF_DELAY : $urandom_range(0, BUF_DELAY);
+        buf_wait <= 0;
+        // now and then one long wait, as behind a run of header reads
+        if (OUTAGE > 0 && $urandom_range(0, 199) == 0) begin
+          buf_delay   <= OUTAGE;
+          last_outage <= cyc;
+          outages++;
+        end else
+          buf_delay <= ($urandom_range(0, 3) == 0) ? BUF_DELAY : $urandom_range(0, BUF_DELAY);
       end else if (buf_req) buf_wait <= buf_wait + 1;
 
       if (rel_ready) begin
@@ -422,8 +432,9 @@ module reader_harness #(
       underruns++;
       fail($sformatf("underrun in frame %0d at byte %0d", out_fid, out_pos));
     end
+    // a long grant wait may delay the next frame's start, though never a byte in mid-frame
     if (rst_n && MAC_MODE == 1 && tx_ready && !tx_valid && out_pos == 0 && first_frame_done &&
-        sent < NUM_FRAMES && cyc == next_due) begin
+        sent < NUM_FRAMES && cyc == next_due && cyc > last_outage + OUTAGE + 64) begin
       late_starts++;
     end
     if (rst_n && tx_valid && tx_ready) begin
@@ -492,6 +503,7 @@ module reader_harness #(
         PORT, sent, flushed, edit_count[0], edit_count[1], edit_count[2], edit_count[3],
         edit_count[4], late_starts, worst_gap);
     if (MAC_MODE == 1 && late_starts != 0) fail("trunk frames not back to back");
+    if (OUTAGE > 0 && outages < 20) fail($sformatf("only %0d long grant waits", outages));
     if (PORT != HOST && (edit_count[1] == 0 || edit_count[2] == 0 || edit_count[3] == 0))
       fail("an edit case was not exercised");
     finished = 1'b1;

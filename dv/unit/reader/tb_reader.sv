@@ -25,14 +25,17 @@ module tb_reader;
       .finished(spur_done)
   );
 
-  // buffer grants up to 24 cycles late, the bound of the trunk group behind the header reads
+  // Buffer grants up to 24 cycles late, and now and then one grant 40 cycles late, which is
+  // what two words of prefetch cover at line rate. A run of header reads can hold the trunk
+  // group off for longer than that, up to 127 cycles with fifteen posts waiting.
   reader_harness #(
       .PORT      (12),
       .MAC_MODE  (1),
       .NUM_FRAMES(150),
       .BUF_DELAY (24),
       .SEED      (12),
-      .FLUSH     (0)
+      .FLUSH     (0),
+      .OUTAGE    (40)
   ) u_trunk (
       .clk     (clk),
       .rst_n   (rst_n),

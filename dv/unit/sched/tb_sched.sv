@@ -148,7 +148,10 @@ module tb_sched;
       preempt_active = $urandom_range(0, 1);
       hold           = ($urandom_range(0, 3) == 0);
       port_up        = ($urandom_range(0, 7) != 0);
-      if (preempt_active && hold && (elig & ~express_mask) != 0) hold_trials++;
+      // elig follows these inputs only after the process yields, so the count uses them directly
+      if (preempt_active && hold && port_up &&
+          (q_nonempty & gate_open & shaper_ok & ~express_mask) != 0)
+        hold_trials++;
       repeat (STALE + 3) @(negedge clk);
       offer_round(ge, gp, 6);
 

@@ -6,6 +6,11 @@ module tb_writer;
 
   localparam PORT = 14;
   localparam NUM_FRAMES = 1500;
+  // the last frames come at the host port's fastest rate, 64 to 80 bytes with 48 cycles of
+  // register writes between them, and their done may take up to 150 cycles after the post
+  localparam HOST_RATE_FRAMES = 200;
+  localparam HOST_GAP = 48;
+  localparam HOST_DONE_DELAY = 150;
   localparam BUF_CELLS = 1536;
   localparam [4:0] RSN_OK = 5'd0;
   localparam [4:0] RSN_NO_BUFFER = 5'd11;
@@ -249,9 +254,13 @@ module tb_writer;
     end
   end
 
+  // A held frame's done waits for its end strobe and then lands in the writer's end cycle
+  int hold_done_fid = -1;
+
   always @(negedge clk) begin
     done_valid <= 1'b0;
-    if (done_q.size() > 0 && done_q[0].due <= cycle) begin
+    if (done_q.size() > 0 && done_q[0].due <= cycle && (done_q[0].fid != hold_done_fid || rx_end))
+    begin
       done_valid <= 1'b1;
       done_cell  <= frames[done_q[0].fid].head[10:0];
       frames[done_q[0].fid].done_sent = 1;
@@ -387,6 +396,21 @@ module tb_writer;
     rx_first <= 1'b0;
   endtask
 
+  // Races and capacity the frame mix must reach
+  int done_at_end;
+  int done_after_end;
+  int two_events;
+  int aborted_posted;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.wr_frame_end && dut.wr_done_hit) done_at_end++;
+      if (done_valid && !dut.wr_active_q && dut.wr_slot_valid_q[0] && dut.wr_slot_valid_q[1])
+        done_after_end++;
+      if (dut.wr_slot_valid_q[0] && dut.wr_slot_valid_q[1]) two_events++;
+      if (dut.wr_frame_end && dut.wr_posted_q && (dut.wr_end_status != RSN_OK)) aborted_posted++;
+    end
+  end
+
   int dry_frames;
   int nobuf_mid;
   int nocell;
@@ -408,25 +432,30 @@ module tb_writer;
     for (int fid = 0; fid < NUM_FRAMES; fid++) begin
       int pace;
       bit dry;
-      pace = $urandom_range(0, 2);
-      dry = ($urandom_range(0, 9) == 0);
+      bit host_rate;
+      host_rate = (fid >= NUM_FRAMES - HOST_RATE_FRAMES);
+      pace = host_rate ? 0 : $urandom_range(0, 2);
+      dry = !host_rate && ($urandom_range(0, 9) == 0);
 
-      frames[fid].len = pick_len();
+      frames[fid].len = host_rate ? $urandom_range(64, 80) : pick_len();
       frames[fid].data = new[frames[fid].len];
       foreach (frames[fid].data[n]) frames[fid].data[n] = byte'($urandom);
       frames[fid].mac_status = ($urandom_range(0, 7) == 0) ? 5'($urandom_range(1, 8)) : RSN_OK;
       frames[fid].mask = 15'($urandom);
       frames[fid].cls = 3'($urandom);
       frames[fid].head = -1;
-      done_max_delay = ($urandom_range(0, 3) == 0) ? 400 : 40;
+      if (host_rate) done_max_delay = HOST_DONE_DELAY;
+      else done_max_delay = ($urandom_range(0, 3) == 0) ? 400 : 40;
 
       // grant delays of the previous pace must not spill into this frame
       while (buf_req) @(negedge clk);
       buf_delay = 0;
       buf_max_delay = (pace == 2) ? 24 : 6;
 
-      // at most one older frame may wait for its event or post when this one starts
-      while ((ended - events_taken) > 1 || (posts_expected - posts_taken) > 1) @(negedge clk);
+      // Outside the host-rate run, at most one older frame may wait for its event or post when
+      // this one starts. The host-rate run leans on the two slots alone.
+      while (!host_rate && ((ended - events_taken) > 1 || (posts_expected - posts_taken) > 1))
+      @(negedge clk);
 
       // a normal frame starts with the spare in hand
       if (!alloc_dry) begin
@@ -454,6 +483,7 @@ module tb_writer;
         posts_expected++;
       end
 
+      if (frames[fid].len >= 100 && $urandom_range(0, 3) == 0) hold_done_fid = fid;
       if (pace == 0) send_frame_fast(fid);
       else send_frame(fid, pace);
       repeat ($urandom_range(0, 2)) @(negedge clk);
@@ -461,9 +491,11 @@ module tb_writer;
       rx_status <= frames[fid].mac_status;
       @(negedge clk);
       rx_end <= 1'b0;
+      hold_done_fid = -1;
       ended++;
       if (frames[fid].done_sent) done_early++;
-      repeat ($urandom_range(0, 8)) @(negedge clk);
+      if (host_rate) repeat (HOST_GAP) @(negedge clk);
+      else repeat ($urandom_range(0, 8)) @(negedge clk);
 
       if (alloc_dry) begin
         dry_frames--;
@@ -491,8 +523,13 @@ module tb_writer;
       fail($sformatf("%0d cells owned at the end, expected the spare", owned.size()));
     $display("frames %0d, without cells %0d, no buffer in mid-frame %0d, done before the end %0d",
              NUM_FRAMES, nocell, nobuf_mid, done_early);
+    $display(
+        "done in the end cycle %0d, done with both slots held %0d, cycles with two events %0d, aborted after the post %0d",
+        done_at_end, done_after_end, two_events, aborted_posted);
     if (nocell < 5 || nobuf_mid < 5) fail("too few no-buffer cases");
     if (done_early < 5) fail("too few frames with the done ahead of the end");
+    if (done_at_end < 20 || done_after_end < 5 || aborted_posted < 20)
+      fail("too few dones in the end cycle, behind two held events or after an abort");
     $display("TEST PASSED");
     $finish;
   end
