@@ -117,7 +117,9 @@ Reason              Condition
 The first matching row of this order wins: ``RX_DISABLED``, ``RX_RESET``, ``JABBER``,
 ``RX_TIMEOUT``, ``RX_ERROR``, ``OVERSIZE``, ``RUNT``, ``FCS``. ``RX_DISABLED`` is decided when the
 frame starts, so a frame that starts while receive is disabled or cut off is counted that way
-whatever its content. A frame that passes all of these but finds no free cell is dropped as
+whatever its content. A frame already being received when software disables receive is dropped
+as ``RX_DISABLED`` too if its header is parsed after the write, which happens up to 2 us after
+its 64th byte. The host port's receive enable drops injected frames the same way. A frame that passes all of these but finds no free cell is dropped as
 ``NO_BUFFER``, and its forwarding is not looked at.
 
 Forwarding

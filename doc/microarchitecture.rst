@@ -185,7 +185,8 @@ Frame-end pipeline
 each:
 
 #. counts a frame whose status is not OK under its reason at the ingress port and frees its
-   cells on ``free_*`` (none if ``ev_cells`` is 0);
+   cells on ``free_*`` (none if ``ev_cells`` is 0). A ``NO_BUFFER`` frame passed its FCS and
+   length checks, so it is first counted in ``RX_FRAMES``;
 #. reads the header result on ``fi_*``, counts ``RX_FRAMES`` with the frame's octets, and drops
    a frame with a header reason the same way;
 #. sends a learn for the SA and VID when the learn bit is set;
