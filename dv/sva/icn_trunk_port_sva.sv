@@ -21,6 +21,13 @@ module icn_trunk_port_sva (
     input logic       tx_last,
     input logic       tx_fcs_gen,
     input logic       sts_port_down,
+    input logic       tx_hold,
+
+    // transmit outcomes
+    input logic ev_tx_frame,
+    input logic ev_tx_underrun,
+    input logic ev_tx_abandon,
+    input logic ev_tx_discard,
 
     // line FIFOs
     input logic rx_line_want,
@@ -81,9 +88,25 @@ module icn_trunk_port_sva (
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
       tx_valid |-> (tx_first == !tx_in_frame_q));
 
+  // the intake pauses for one cycle when it flushes a tiny frame that it counts itself
   a_tx_down_takes :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
-      init_done && sts_port_down |-> tx_ready);
+      init_done && sts_port_down && !tx_hold |-> tx_ready);
+
+  // Every frame taken gets exactly one outcome: sent, underrun or dropped. At most two are
+  // open at once, one in the intake and one in the codec.
+  int tx_open_q;
+
+  always_ff @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) tx_open_q <= 0;
+    else
+      tx_open_q <= tx_open_q + int'(tx_valid && tx_ready && tx_first) - int'(ev_tx_frame) -
+          int'(ev_tx_underrun) - int'(ev_tx_abandon) - int'(ev_tx_discard);
+  end
+
+  a_tx_one_outcome :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) tx_open_q >= 0 && tx_open_q <= 2)
+  else $error("%0d transmit frames without an outcome", tx_open_q);
 
   a_tx_no_ready_in_walk :
   assert property (@(posedge clk_core) disable iff (!rst_core_n) !init_done |-> !tx_ready);
@@ -111,5 +134,6 @@ endmodule
 bind icn_trunk_port icn_trunk_port_sva u_sva (
     .rx_line_want(u_rx_line.line_armed_q && (u_rx_line.line_dv_q || u_rx_line.line_er_q ||
                                              u_rx_line.line_dv_prev_q)),
+    .tx_hold(u_tx_fcs.gen_lost_tail),
     .*
 );

@@ -3,6 +3,8 @@
 // taken and dropped, and after the port comes back up the rest of a frame that was cut is
 // dropped too, so the codec only ever sees whole frames. Nothing is taken before the init walk
 // has ended. Output goes through a two-entry buffer so that tx_ready depends on registers only.
+// We hold one frame at a time, and a frame dropped before the codec took its first byte is
+// counted here as a drop.
 
 module icn_mac_fcs_gen (
     input wire clk,
@@ -22,7 +24,10 @@ module icn_mac_fcs_gen (
     output wire       out_valid,
     input  wire       out_ready,
     output wire [7:0] out_data,
-    output wire       out_last
+    output wire       out_last,
+
+    // frame dropped before the codec took any of it
+    output reg ev_down
 );
 
   localparam [5:0] PAD_BYTES = 6'd60;  // minimum frame without FCS
@@ -35,6 +40,7 @@ module icn_mac_fcs_gen (
   // Drop gate
   reg         gen_up_mid_q;
   reg         gen_dropping_q;
+  reg         gen_handed_q;
   wire        gen_drop = init_done && (port_down || (gen_dropping_q && gen_up_mid_q));
 
   reg  [ 1:0] gen_state_q;
@@ -43,25 +49,43 @@ module icn_mac_fcs_gen (
   reg  [ 1:0] gen_fcs_idx_q;
 
   // output buffer
-  reg  [ 7:0] buf_data_q                                                              [0:1];
+  reg  [ 7:0] buf_data_q                                                                    [0:1];
   reg  [ 1:0] buf_last_q;
   reg         buf_wr_ptr_q;
   reg         buf_rd_ptr_q;
   reg  [ 1:0] buf_count_q;
   wire        buf_room = (buf_count_q != 2'd2);
 
-  wire        gen_ready = init_done && (gen_state_q == ST_DATA) && buf_room;
+  // The input of a frame is complete, but not its output
+  wire        gen_tail = (gen_state_q != ST_DATA) || (!gen_up_mid_q && buf_count_q != 2'd0);
+
+  // A dropped tail that the codec never touched is counted in its flush cycle, and the next
+  // frame waits one cycle so that two drops never share an event.
+  wire        gen_lost_tail = gen_drop && gen_tail && !gen_handed_q;
+
+  wire        gen_ready = init_done && (gen_state_q == ST_DATA) && buf_room && !gen_tail;
   wire        gen_take = tx_valid && !gen_drop && gen_ready;
 
-  assign tx_ready = gen_drop || gen_ready;
+  assign tx_ready = (gen_drop && !gen_lost_tail) || gen_ready;
+
+  wire gen_beat = tx_valid && tx_ready;
+  wire gen_lost_last = gen_beat && tx_last && gen_drop && (tx_first || !gen_handed_q);
+  wire buf_pop = out_valid && out_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gen_up_mid_q   <= 1'b0;
       gen_dropping_q <= 1'b0;
+      gen_handed_q   <= 1'b0;
+      ev_down        <= 1'b0;
     end else begin
-      if (tx_valid && tx_ready) gen_up_mid_q <= !tx_last;
+      if (gen_beat) gen_up_mid_q <= !tx_last;
       gen_dropping_q <= gen_drop;
+
+      if (gen_beat && tx_first) gen_handed_q <= 1'b0;
+      else if (buf_pop) gen_handed_q <= 1'b1;
+
+      ev_down <= gen_lost_tail || gen_lost_last;
     end
   end
 
@@ -136,8 +160,6 @@ module icn_mac_fcs_gen (
   end
 
   // Output buffer
-  wire buf_pop = out_valid && out_ready;
-
   always @(posedge clk) begin
     if (buf_push) buf_data_q[buf_wr_ptr_q] <= buf_push_data;
   end

@@ -31,17 +31,16 @@ module icn_mac_mib_queue #(
   // lowest pending source
   reg [NUM_SRC-1:0] mq_pick;
   reg [   EV_W-1:0] mq_pick_event;
-  integer i;
-  integer src;
+  integer pick_index;
 
   always @(*) begin
     mq_pick       = {NUM_SRC{1'b0}};
     mq_pick_event = {EV_W{1'b0}};
-    for (i = NUM_SRC - 1; i >= 0; i = i - 1) begin
-      if (mq_pending_q[i]) begin
-        mq_pick       = {NUM_SRC{1'b0}};
-        mq_pick[i]    = 1'b1;
-        mq_pick_event = {mq_counter_q[6*i+:6], mq_octets_q[16*i+:16]};
+    for (pick_index = NUM_SRC - 1; pick_index >= 0; pick_index = pick_index - 1) begin
+      if (mq_pending_q[pick_index]) begin
+        mq_pick             = {NUM_SRC{1'b0}};
+        mq_pick[pick_index] = 1'b1;
+        mq_pick_event       = {mq_counter_q[6*pick_index+:6], mq_octets_q[16*pick_index+:16]};
       end
     end
   end
@@ -53,20 +52,26 @@ module icn_mac_mib_queue #(
   assign ev_lost = |(ev_valid & mq_pending_q & ~mq_moved);
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mq_pending_q <= {NUM_SRC{1'b0}};
-      mq_counter_q <= {(6 * NUM_SRC) {1'b0}};
-      mq_octets_q  <= {(16 * NUM_SRC) {1'b0}};
-    end else begin
-      mq_pending_q <= (mq_pending_q & ~mq_moved) | ev_valid;
-      for (src = 0; src < NUM_SRC; src = src + 1) begin
-        if (ev_valid[src]) begin
+    if (!rst_n) mq_pending_q <= {NUM_SRC{1'b0}};
+    else mq_pending_q <= (mq_pending_q & ~mq_moved) | ev_valid;
+  end
+
+  // One process per source: a loop index in a clocked process with an asynchronous reset
+  // becomes a flop without a reset value in Yosys.
+  genvar src;
+  generate
+    for (src = 0; src < NUM_SRC; src = src + 1) begin : g_src
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mq_counter_q[6*src+:6]  <= 6'd0;
+          mq_octets_q[16*src+:16] <= 16'd0;
+        end else if (ev_valid[src]) begin
           mq_counter_q[6*src+:6]  <= ev_counter[6*src+:6];
           mq_octets_q[16*src+:16] <= ev_octets[16*src+:16];
         end
       end
     end
-  end
+  endgenerate
 
   wire [EV_W-1:0] mq_out_event;
   /* verilator lint_off UNUSEDSIGNAL */

@@ -3,7 +3,8 @@
 // wide (4 on MII, 8 on GMII). The gap is written as idle entries, so its length on the line
 // is exact. Writes are paced to keep at most IN_FLIGHT entries in the FIFO, which bounds the
 // latency of the crossing. An underrun reported by the line half ends the frame and the rest
-// of it is taken and dropped.
+// of it is taken and dropped. A frame that the port going down cuts after we took its first
+// byte is ours to count as a drop, and one cut before that is counted by the intake.
 
 module icn_mac_tx_codec #(
     parameter LANE_W    = 4,
@@ -36,7 +37,8 @@ module icn_mac_tx_codec #(
     // events
     output reg        ev_frame,
     output reg [15:0] ev_octets,
-    output reg        ev_underrun
+    output reg        ev_underrun,
+    output reg        ev_down
 );
 
   // shared constants, not all of them used here
@@ -48,6 +50,10 @@ module icn_mac_tx_codec #(
   localparam [0:0] LAST_LANE = (LANES == 2) ? 1'b1 : 1'b0;
   localparam [3:0] SFD_INDEX = 4'd7;
   localparam [3:0] IPG_LAST = 4'd11;
+
+  // The FIFO never holds more than IN_FLIGHT entries, so once this many bytes of the gap are
+  // written the frame's last entry and the one after it have left for the line.
+  localparam [3:0] GAP_CLEAR = (IN_FLIGHT + 1 + LANES) / LANES;
   localparam [PTR_W:0] LEVEL_LIMIT = IN_FLIGHT;
 
   localparam [2:0] ST_IDLE = 3'd0;
@@ -63,6 +69,7 @@ module icn_mac_tx_codec #(
   reg              txc_byte_last_q;
   reg              txc_have_q;
   reg              txc_took_last_q;
+  reg              txc_owned_q;
   reg              txc_discard_q;
   reg              txc_bad_q;
   reg  [     15:0] txc_octets_q;
@@ -140,18 +147,29 @@ module icn_mac_tx_codec #(
       txc_byte_last_q <= 1'b0;
       txc_have_q      <= 1'b0;
       txc_took_last_q <= 1'b0;
+      txc_owned_q     <= 1'b0;
       txc_discard_q   <= 1'b0;
       txc_bad_q       <= 1'b0;
       txc_octets_q    <= 16'd0;
       ev_frame        <= 1'b0;
       ev_octets       <= 16'd0;
       ev_underrun     <= 1'b0;
+      ev_down         <= 1'b0;
     end else begin
       ev_frame    <= 1'b0;
       ev_underrun <= 1'b0;
+      ev_down     <= 1'b0;
 
       if (fifo_in_reset) begin
-        // FIFO contents are gone: start over
+        // FIFO contents are gone: start over. A good frame in its gap counts as sent only if
+        // its end has surely left the FIFO.
+        if (txc_sending) begin
+          ev_down <= txc_owned_q;
+        end else if (txc_state_q == ST_IPG && !txc_bad_q) begin
+          ev_frame  <= (txc_index_q >= GAP_CLEAR);
+          ev_octets <= txc_octets_q;
+          ev_down   <= (txc_index_q < GAP_CLEAR);
+        end
         txc_state_q   <= ST_IDLE;
         txc_lane_q    <= 1'b0;
         txc_have_q    <= 1'b0;
@@ -159,6 +177,7 @@ module icn_mac_tx_codec #(
 
       end else if (txc_sending && port_down) begin
         // port went down in mid-frame: end it with tx_er, the intake drops the rest
+        ev_down       <= txc_owned_q;
         txc_state_q   <= ST_ERR;
         txc_lane_q    <= 1'b0;
         txc_have_q    <= 1'b0;
@@ -182,7 +201,11 @@ module icn_mac_tx_codec #(
           txc_bad_q   <= 1'b1;
         end
 
-        if (in_take) begin
+        // The intake also drops what is left of a frame we are discarding after an underrun,
+        // so its last byte will never come.
+        if (port_down) begin
+          txc_discard_q <= 1'b0;
+        end else if (in_take) begin
           if (txc_discard_q) begin
             if (in_last) txc_discard_q <= 1'b0;
           end else begin
@@ -190,6 +213,7 @@ module icn_mac_tx_codec #(
             txc_byte_last_q <= in_last;
             txc_have_q      <= 1'b1;
             txc_took_last_q <= in_last;
+            txc_owned_q     <= 1'b1;
           end
         end
 
@@ -231,6 +255,7 @@ module icn_mac_tx_codec #(
           txc_lane_q      <= 1'b0;
           txc_index_q     <= 4'd0;
           txc_took_last_q <= 1'b0;
+          txc_owned_q     <= 1'b0;
           txc_bad_q       <= 1'b0;
           txc_octets_q    <= 16'd0;
         end

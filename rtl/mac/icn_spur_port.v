@@ -66,7 +66,10 @@ module icn_spur_port #(
   // shared constants, not all of them used here
   /* verilator lint_off UNUSEDPARAM */
   `include "icn_mib_map.vh"
+  `include "icn_drop_reasons.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  localparam [5:0] MIB_TX_DOWN = ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_PORT_DOWN};
 
   localparam LANE_W = 4;
   localparam ENT_W = LANE_W + 2;
@@ -255,6 +258,7 @@ module icn_spur_port #(
   wire             txg_ready;
   wire [      7:0] txg_data;
   wire             txg_last;
+  wire             ev_tx_discard;
 
   icn_mac_fcs_gen u_tx_fcs (
       .clk       (clk_core),
@@ -270,7 +274,8 @@ module icn_spur_port #(
       .out_valid (txg_valid),
       .out_ready (txg_ready),
       .out_data  (txg_data),
-      .out_last  (txg_last)
+      .out_last  (txg_last),
+      .ev_down   (ev_tx_discard)
   );
 
   // underrun state of the line half
@@ -295,6 +300,7 @@ module icn_spur_port #(
   wire        ev_tx_frame;
   wire [15:0] ev_tx_octets;
   wire        ev_tx_underrun;
+  wire        ev_tx_abandon;
 
   icn_mac_tx_codec #(
       .LANE_W   (LANE_W),
@@ -317,7 +323,8 @@ module icn_spur_port #(
       .line_byte    (tx_line_byte),
       .ev_frame     (ev_tx_frame),
       .ev_octets    (ev_tx_octets),
-      .ev_underrun  (ev_tx_underrun)
+      .ev_underrun  (ev_tx_underrun),
+      .ev_down      (ev_tx_abandon)
   );
 
   wire ev_tx_cutoff;
@@ -390,7 +397,7 @@ module icn_spur_port #(
   // ---------------------------------------------------------------------------------------
   // Counter events
 
-  localparam NUM_EV = 7;
+  localparam NUM_EV = 9;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // checked by the bound assertions
@@ -403,6 +410,8 @@ module icn_spur_port #(
       .clk(clk_core),
       .rst_n(rst_core_n),
       .ev_valid({
+        ev_tx_discard,
+        ev_tx_abandon,
         ev_tx_reenable,
         ev_tx_cutoff,
         ev_tx_underrun,
@@ -412,6 +421,8 @@ module icn_spur_port #(
         ev_rx_drop
       }),
       .ev_counter({
+        MIB_TX_DOWN,
+        MIB_TX_DOWN,
         ICN_MIB_TX_REENABLE,
         ICN_MIB_TX_CUTOFF,
         ICN_MIB_TX_UNDERRUN,
@@ -420,7 +431,7 @@ module icn_spur_port #(
         ICN_MIB_RX_CUTOFF,
         ICN_MIB_DROP_BASE + {1'b0, ev_rx_drop_reason}
       }),
-      .ev_octets({16'd0, 16'd0, 16'd0, ev_tx_octets, 16'd0, 16'd0, 16'd0}),
+      .ev_octets({16'd0, 16'd0, 16'd0, 16'd0, 16'd0, ev_tx_octets, 16'd0, 16'd0, 16'd0}),
       .mib_valid(mib_valid),
       .mib_ready(mib_ready),
       .mib_counter(mib_counter),

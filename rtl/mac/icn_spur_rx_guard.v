@@ -86,10 +86,11 @@ module icn_spur_rx_guard (
   assign abort        = grd_jabber || grd_timeout;
   assign abort_reason = grd_jabber ? ICN_RSN_JABBER : ICN_RSN_RX_TIMEOUT;
   assign ev_cutoff    = grd_jabber;
-  assign ev_reenable  = cfg_rx_reenable;
+  assign ev_reenable  = cfg_rx_reenable && rx_cut;
 
   // Cut-off status clears on the re-enable write, but receive stays blocked until the burst
-  // in progress has ended, so a jabbering burst is never picked up halfway.
+  // in progress has ended, so a jabbering burst is never picked up halfway. A write while
+  // the status is clear, including one during that wait, is ignored.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_block            <= 1'b0;
@@ -100,9 +101,9 @@ module icn_spur_rx_guard (
       rx_cut              <= 1'b1;
       grd_reenable_wait_q <= 1'b0;
     end else begin
-      if (cfg_rx_reenable) begin
-        rx_cut <= 1'b0;
-        if (rx_block) grd_reenable_wait_q <= 1'b1;
+      if (cfg_rx_reenable && rx_cut) begin
+        rx_cut              <= 1'b0;
+        grd_reenable_wait_q <= 1'b1;
       end
       if (grd_reenable_wait_q && !grd_burst_q) begin
         rx_block            <= 1'b0;

@@ -83,7 +83,7 @@ module icn_spur_tx_guard #(
       (wd_stall_over_q || wd_bytes_over_q);
 
   assign ev_cutoff   = wd_trigger;
-  assign ev_reenable = cfg_tx_reenable;
+  assign ev_reenable = cfg_tx_reenable && tx_cut;
   assign fifo_flush  = (wd_state_q == ST_FLUSH);
   assign wd_busy     = (wd_state_q != ST_IDLE);
 
@@ -95,7 +95,7 @@ module icn_spur_tx_guard #(
       tx_cut     <= 1'b0;
     end else begin
       if (wd_trigger) tx_cut <= 1'b1;
-      else if (cfg_tx_reenable) tx_cut <= 1'b0;
+      else if (ev_reenable) tx_cut <= 1'b0;
 
       case (wd_state_q)
         ST_IDLE: begin

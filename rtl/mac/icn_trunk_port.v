@@ -58,7 +58,10 @@ module icn_trunk_port #(
   // shared constants, not all of them used here
   /* verilator lint_off UNUSEDPARAM */
   `include "icn_mib_map.vh"
+  `include "icn_drop_reasons.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  localparam [5:0] MIB_TX_DOWN = ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_PORT_DOWN};
 
   localparam LANE_W = 8;
   localparam ENT_W = LANE_W + 2;
@@ -214,6 +217,7 @@ module icn_trunk_port #(
   wire             txg_ready;
   wire [      7:0] txg_data;
   wire             txg_last;
+  wire             ev_tx_discard;
 
   icn_mac_fcs_gen u_tx_fcs (
       .clk       (clk_core),
@@ -229,7 +233,8 @@ module icn_trunk_port #(
       .out_valid (txg_valid),
       .out_ready (txg_ready),
       .out_data  (txg_data),
-      .out_last  (txg_last)
+      .out_last  (txg_last),
+      .ev_down   (ev_tx_discard)
   );
 
   // underrun state of the line half
@@ -257,6 +262,7 @@ module icn_trunk_port #(
   wire        ev_tx_frame;
   wire [15:0] ev_tx_octets;
   wire        ev_tx_underrun;
+  wire        ev_tx_abandon;
 
   icn_mac_tx_codec #(
       .LANE_W   (LANE_W),
@@ -279,7 +285,8 @@ module icn_trunk_port #(
       .line_byte    (tx_line_byte),
       .ev_frame     (ev_tx_frame),
       .ev_octets    (ev_tx_octets),
-      .ev_underrun  (ev_tx_underrun)
+      .ev_underrun  (ev_tx_underrun),
+      .ev_down      (ev_tx_abandon)
   );
 
   icn_cdc_fifo #(
@@ -334,7 +341,7 @@ module icn_trunk_port #(
   // ---------------------------------------------------------------------------------------
   // Counter events
 
-  localparam NUM_EV = 3;
+  localparam NUM_EV = 5;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // checked by the bound assertions
@@ -346,11 +353,15 @@ module icn_trunk_port #(
   ) u_mib_queue (
       .clk(clk_core),
       .rst_n(rst_core_n),
-      .ev_valid({ev_tx_underrun, ev_tx_frame, ev_rx_drop}),
+      .ev_valid({ev_tx_discard, ev_tx_abandon, ev_tx_underrun, ev_tx_frame, ev_rx_drop}),
       .ev_counter({
-        ICN_MIB_TX_UNDERRUN, ICN_MIB_TX_FRAMES, ICN_MIB_DROP_BASE + {1'b0, ev_rx_drop_reason}
+        MIB_TX_DOWN,
+        MIB_TX_DOWN,
+        ICN_MIB_TX_UNDERRUN,
+        ICN_MIB_TX_FRAMES,
+        ICN_MIB_DROP_BASE + {1'b0, ev_rx_drop_reason}
       }),
-      .ev_octets({16'd0, ev_tx_octets, 16'd0}),
+      .ev_octets({16'd0, 16'd0, 16'd0, ev_tx_octets, 16'd0}),
       .mib_valid(mib_valid),
       .mib_ready(mib_ready),
       .mib_counter(mib_counter),

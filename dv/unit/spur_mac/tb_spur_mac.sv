@@ -12,6 +12,7 @@ module tb_spur_mac;
   localparam int RSN_JABBER = 5;
   localparam int RSN_RX_TIMEOUT = 6;
   localparam int RSN_RX_RESET = 8;
+  localparam int RSN_PORT_DOWN = 20;
   localparam int RSN_RX_DISABLED = 21;
 
   localparam int MIB_TX_FRAMES = 3;
@@ -21,12 +22,15 @@ module tb_spur_mac;
   localparam int MIB_TX_CUTOFF = 9;
   localparam int MIB_TX_REENABLE = 10;
   localparam int MIB_DROP_BASE = 32;
+  localparam int MIB_PORT_DOWN = MIB_DROP_BASE + RSN_PORT_DOWN;
+  localparam int MIB_RX_DISABLED = MIB_DROP_BASE + RSN_RX_DISABLED;
 
   // Line timing: 2.5 MHz, receive 80 ppm fast, transmit 60 ppm slow
   localparam real CORE_HALF = 1.25;
   localparam real RX_HALF = 200.0 * (1.0 - 80.0e-6);
   localparam real TX_HALF = 200.0 * (1.0 + 60.0e-6);
   localparam int IPG_NIBBLES = 24;
+  localparam int PRE_NIBBLES = 16;
   localparam int INIT_CYCLES = 4200;
 
   typedef byte unsigned bytes_t[$];
@@ -349,6 +353,30 @@ module tb_spur_mac;
     mib_exp.push_back({counter[5:0], octets[15:0]});
   endfunction
 
+  function automatic int mib_count(int counter);
+    int n = 0;
+    foreach (mib_got[i]) if (int'(mib_got[i][21:16]) == counter) n++;
+    return n;
+  endfunction
+
+  function automatic int mib_count_expected(int counter);
+    int n = 0;
+    foreach (mib_exp[i]) if (int'(mib_exp[i][21:16]) == counter) n++;
+    return n;
+  endfunction
+
+  // Counters that only one of the two sequences produces can be checked as it runs. The
+  // wait covers the gap that TX_FRAMES waits for.
+  task automatic mib_count_check(int counter, string what);
+    int got_n;
+    int exp_n;
+    #(15000);
+    got_n = mib_count(counter);
+    exp_n = mib_count_expected(counter);
+    if (got_n != exp_n)
+      fail($sformatf("%s: %0d events of counter %0d, expected %0d", what, got_n, counter, exp_n));
+  endtask
+
   task automatic mib_check(string what);
     bit [21:0] got[$] = mib_got;
     bit [21:0] exp[$] = mib_exp;
@@ -455,11 +483,15 @@ module tb_spur_mac;
   localparam int T_EXACT = 0;  // whole frame without error
   localparam int T_ERROR = 1;  // a correct prefix, then tx_er to the end
   localparam int T_TRUNC = 2;  // a correct prefix without error
+  localparam int T_CUT = 3;  // a correct prefix, with or without tx_er after it
+
+  int tx_first_er;
 
   task automatic tx_expect(bytes_t wire_bytes, int mode, string what, int exact_idle = -1);
     tx_burst b;
     bit [3:0] exp[$];
     int first_er = -1;
+    int good;
     int waited = 0;
     while (tx_got.size() == 0) begin
       #(100);
@@ -469,6 +501,7 @@ module tb_spur_mac;
     b = tx_got.pop_front();
     line_nibbles(wire_bytes, exp);
     foreach (b.er[i]) if (b.er[i] && first_er < 0) first_er = i;
+    tx_first_er = first_er;
     case (mode)
       T_EXACT: begin
         if (first_er >= 0) fail($sformatf("%s: tx_er at nibble %0d", what, first_er));
@@ -491,10 +524,18 @@ module tb_spur_mac;
           fail($sformatf("%s: nibble %0d wrong before the error", what, i));
         if (first_er >= exp.size()) fail($sformatf("%s: error after the whole frame", what));
       end
-      default: begin
+      T_TRUNC: begin
         if (first_er >= 0) fail($sformatf("%s: unexpected tx_er", what));
         if (b.nib.size() >= exp.size()) fail($sformatf("%s: burst not truncated", what));
         foreach (b.nib[i]) if (b.nib[i] != exp[i]) fail($sformatf("%s: nibble %0d wrong", what, i));
+      end
+      default: begin
+        good = (first_er >= 0) ? first_er : b.nib.size();
+        if (good >= exp.size()) fail($sformatf("%s: burst not cut", what));
+        for (int i = 0; i < good; i++)
+        if (b.nib[i] != exp[i]) fail($sformatf("%s: nibble %0d wrong", what, i));
+        for (int i = good; i < b.er.size(); i++)
+        if (!b.er[i]) fail($sformatf("%s: tx_er drops at nibble %0d", what, i));
       end
     endcase
   endtask
@@ -645,7 +686,15 @@ module tb_spur_mac;
     phy_send();
     phy_idle(IPG_NIBBLES);
     mib_expect(MIB_DROP_BASE + RSN_RUNT);
+    nq_clear();
+    nq_preamble(15);
+    nq_nibble(4'hA, 1'b1);
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    mib_expect(MIB_DROP_BASE + RSN_RX_ERROR);
     rx_expect_none("SFD without bytes");
+    mib_count_check(MIB_DROP_BASE + RSN_RUNT, "SFD without a whole byte");
+    mib_count_check(MIB_DROP_BASE + RSN_RX_ERROR, "SFD and an errored nibble");
 
     // Preamble variants that open a frame
     foreach (fives[i]) begin
@@ -697,16 +746,80 @@ module tb_spur_mac;
     phy_frame(f);
     rx_expect(f, RSN_OK, M_EXACT, "after ignored bursts");
 
-    // Receive disabled: counted by the port, nothing passed
+    // Receive disabled: every frame counted by the port as disabled whatever it holds, false
+    // carriers still ignored, nothing passed
     cfg_rx_enable = 1'b0;
     f = good_frame(64);
     phy_frame(f);
-    mib_expect(MIB_DROP_BASE + RSN_RX_DISABLED);
+    mib_expect(MIB_RX_DISABLED);
+    phy_frame(good_frame(20));
+    mib_expect(MIB_RX_DISABLED);
+    f = good_frame(80);
+    f[7] ^= 8'h04;
+    phy_frame(f);
+    mib_expect(MIB_RX_DISABLED);
+    f = good_frame(1530);
+    nq_frame(f);
+    nq_er[PRE_NIBBLES+30] = 1'b1;
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    mib_expect(MIB_RX_DISABLED);
+    nq_clear();
+    nq_preamble(15);
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    mib_expect(MIB_RX_DISABLED);
+    nq_clear();
+    nq_preamble(15);
+    nq_nibble(4'h1, 1'b1);
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    mib_expect(MIB_RX_DISABLED);
+    nq_clear();
+    nq_preamble(15);
+    nq_er[4] = 1'b1;
+    nq_bytes(good_frame(64));
+    phy_send();
+    phy_idle(IPG_NIBBLES);
     rx_expect_none("receive disabled");
+    mib_count_check(MIB_RX_DISABLED, "receive disabled");
+
+    // The decision is taken at the SFD: enabling in mid-frame does not pick the frame up, and
+    // disabling in mid-frame does not cut it
+    f = good_frame(100);
+    fork
+      phy_frame(f);
+      begin
+        repeat (PRE_NIBBLES + 60) @(negedge mii_rx_clk);
+        cfg_rx_enable = 1'b1;
+      end
+    join
+    mib_expect(MIB_RX_DISABLED);
+    rx_expect_none("enabled in mid-frame");
+    mib_count_check(MIB_RX_DISABLED, "enabled in mid-frame");
+    f = good_frame(100);
+    fork
+      phy_frame(f);
+      begin
+        repeat (PRE_NIBBLES + 60) @(negedge mii_rx_clk);
+        cfg_rx_enable = 1'b0;
+      end
+    join
+    rx_expect(f, RSN_OK, M_EXACT, "disabled in mid-frame");
     cfg_rx_enable = 1'b1;
+    mib_count_check(MIB_RX_DISABLED, "disabled in mid-frame");
     f = good_frame(64);
     phy_frame(f);
     rx_expect(f, RSN_OK, M_EXACT, "receive enabled again");
+
+    // A re-enable while receive is not cut off is ignored and not counted
+    pulse_rx_reenable();
+    core_cycles(2);
+    if (sts_rx_cut) fail("sts_rx_cut set by a re-enable");
+    mib_count_check(MIB_RX_REENABLE, "re-enable while not cut off");
+    f = good_frame(64);
+    phy_frame(f);
+    rx_expect(f, RSN_OK, M_EXACT, "after an ignored re-enable");
 
     // Jabber guard at 100 bytes per burst
     cfg_jabber_limit = 16'd100;
@@ -723,7 +836,16 @@ module tb_spur_mac;
     f = good_frame(150);
     phy_frame(f);
     mib_expect(MIB_DROP_BASE + RSN_RX_DISABLED);
+    nq_clear();
+    nq_preamble(15);
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    mib_expect(MIB_DROP_BASE + RSN_RX_DISABLED);
+    repeat (6) phy_drive(4'hE, 1'b0, 1'b1);
+    phy_idle(IPG_NIBBLES);
     rx_expect_none("cut off");
+    mib_count_check(MIB_RX_DISABLED, "cut off");
+    mib_count_check(MIB_RX_CUTOFF, "one cut-off for two long bursts");
 
     // re-enable in the preamble of a burst: that burst is still refused
     f = good_frame(64);
@@ -737,12 +859,15 @@ module tb_spur_mac;
         pulse_rx_reenable();
         core_cycles(2);
         if (sts_rx_cut) fail("sts_rx_cut still set after re-enable");
+        repeat (20) @(negedge mii_rx_clk);
+        pulse_rx_reenable();
       end
     join
     phy_idle(IPG_NIBBLES);
     mib_expect(MIB_RX_REENABLE);
     mib_expect(MIB_DROP_BASE + RSN_RX_DISABLED);
     rx_expect_none("re-enable during a burst");
+    mib_count_check(MIB_RX_REENABLE, "second re-enable while waiting for rx_dv to fall");
     f = good_frame(90);
     phy_frame(f);
     rx_expect(f, RSN_OK, M_EXACT, "after re-enable");
@@ -806,7 +931,22 @@ module tb_spur_mac;
     mib_expect(MIB_TX_FRAMES, w.size());
   endtask
 
+  // the transmit FIFO shows in reset while a watchdog flush runs
+  bit tx_in_reset_seen = 1'b0;
+
+  always @(posedge clk_core) if (sts_tx_in_reset) tx_in_reset_seen <= 1'b1;
+
+  task automatic tx_reset_after_burst(int clocks);
+    while (!mii_tx_en) @(negedge mii_tx_clk);
+    while (mii_tx_en) @(negedge mii_tx_clk);
+    repeat (clocks) @(negedge mii_tx_clk);
+    rst_tx_n = 1'b0;
+    #(5000);
+    rst_tx_n = 1'b1;
+  endtask
+
   task automatic tx_sequence(bytes_t first);
+    int sent_before;
     bytes_t f;
     bytes_t w;
     bytes_t q[4];
@@ -846,31 +986,98 @@ module tb_spur_mac;
     if (sts_port_down) fail("port down after underrun");
     tx_send(good_frame(80), 1'b0, "after underrun");
 
-    // Transmit disabled: port down, frames taken and dropped
+    // Underrun, then transmit disabled while the rest of that frame is still to come: the
+    // frame stays an underrun, and the next one is sent whole
+    f = good_frame(100);
+    fork
+      tx_drive(f, 1'b0, 40, 30000.0);
+      tx_expect(f, T_ERROR, "underrun before disable");
+      begin
+        @(posedge mii_tx_er);
+        #(2000);
+        cfg_tx_enable = 1'b0;
+      end
+    join
+    mib_expect(MIB_TX_UNDERRUN);
+    cfg_tx_enable = 1'b1;
+    core_cycles(2);
+    tx_send(good_frame(70), 1'b0, "after underrun and disable");
+    mib_count_check(MIB_PORT_DOWN, "underrun and disable");
+    mib_count_check(MIB_TX_UNDERRUN, "underrun and disable");
+
+    // Transmit disabled: port down, frames taken, dropped and counted
     cfg_tx_enable = 1'b0;
     core_cycles(2);
     if (!sts_port_down) fail("port not down with transmit disabled");
     tx_drive(good_frame(64), 1'b0);
+    mib_expect(MIB_PORT_DOWN);
+    tx_drive(random_bytes(30), 1'b1);
+    mib_expect(MIB_PORT_DOWN);
+
+    // a re-enable does not bring a disabled port up, and is not counted
+    pulse_tx_reenable();
+    core_cycles(2);
+    if (!sts_port_down || sts_tx_cut) fail("re-enable changed a disabled port");
     #(30000);
     tx_expect_none("transmit disabled");
-    cfg_tx_enable = 1'b1;
+    mib_count_check(MIB_PORT_DOWN, "transmit disabled");
+    mib_count_check(MIB_TX_REENABLE, "re-enable while disabled");
+
+    // enabled while a frame is being dropped: the rest of it is dropped too
+    fork
+      tx_drive(good_frame(90), 1'b0, 30, 2000.0);
+      begin
+        #(1000);
+        cfg_tx_enable = 1'b1;
+      end
+    join
+    mib_expect(MIB_PORT_DOWN);
     core_cycles(2);
     if (sts_port_down) fail("port still down after enable");
     tx_send(good_frame(64), 1'b0, "transmit enabled again");
+    tx_expect_none("rest of a frame dropped while disabled");
+    mib_count_check(MIB_PORT_DOWN, "enabled in mid-frame");
 
-    // Watchdog, byte limit: 100 bytes per transmission
+    // disabled in mid-frame: the copy is abandoned and counted once, not as sent
+    f = good_frame(200);
+    fork
+      tx_drive(f, 1'b0);
+      begin
+        while (!mii_tx_en) @(negedge mii_tx_clk);
+        repeat (150) @(negedge mii_tx_clk);
+        cfg_tx_enable = 1'b0;
+      end
+    join
+    tx_expect(f, T_CUT, "disabled in mid-frame");
+    mib_expect(MIB_PORT_DOWN);
+    cfg_tx_enable = 1'b1;
+    core_cycles(2);
+    tx_send(good_frame(64), 1'b0, "after disable in mid-frame");
+    mib_count_check(MIB_PORT_DOWN, "disabled in mid-frame");
+    mib_count_check(MIB_TX_FRAMES, "disabled in mid-frame");
+
+    // Watchdog, byte limit: 100 bytes per transmission, preamble and SFD included. The cut
+    // comes with the byte that runs past the limit.
     cfg_tx_max_bytes = 16'd100;
     f = good_frame(150);
+    tx_in_reset_seen = 1'b0;
     fork
       tx_drive(f, 1'b0);
       tx_expect(f, T_ERROR, "byte limit");
     join
+    if (tx_first_er < 2 * 100 || tx_first_er > 2 * 102)
+      fail($sformatf("byte limit: tx_er at nibble %0d, expected 200 to 204", tx_first_er));
     mib_expect(MIB_TX_CUTOFF);
+    mib_expect(MIB_PORT_DOWN);
     core_cycles(2);
     if (!sts_tx_cut || !sts_port_down) fail("byte limit did not cut transmit off");
+    for (int i = 0; i < 20000 && !tx_in_reset_seen; i++) core_cycles(1);
+    if (!tx_in_reset_seen) fail("transmit not shown in reset during the flush");
     tx_drive(good_frame(64), 1'b0);
+    mib_expect(MIB_PORT_DOWN);
     #(20000);
     tx_expect_none("cut off by byte limit");
+    mib_count_check(MIB_PORT_DOWN, "byte limit");
     cfg_tx_max_bytes = 16'h0640;
     pulse_tx_reenable();
     mib_expect(MIB_TX_REENABLE);
@@ -896,19 +1103,26 @@ module tb_spur_mac;
       end
     join
     mib_expect(MIB_TX_CUTOFF);
+    mib_expect(MIB_PORT_DOWN);
     tx_drive(good_frame(64), 1'b0);
+    mib_expect(MIB_PORT_DOWN);
     #(40000);
     tx_expect(f, T_TRUNC, "stalled frame");
     tx_expect_none("after the stall");
+    mib_count_check(MIB_PORT_DOWN, "stall");
+    mib_count_check(MIB_TX_CUTOFF, "stall");
     tx_quiet = 1'b0;
     pulse_tx_reenable();
     mib_expect(MIB_TX_REENABLE);
     while (sts_port_down) core_cycles(1);
     tx_send(good_frame(64), 1'b0, "after stall re-enable");
 
-    // Re-enable write while not cut off still counts
+    // A re-enable while not cut off is ignored and not counted
     pulse_tx_reenable();
-    mib_expect(MIB_TX_REENABLE);
+    core_cycles(2);
+    if (sts_tx_cut || sts_port_down) fail("re-enable while up changed the port");
+    mib_count_check(MIB_TX_REENABLE, "re-enable while not cut off");
+    tx_send(good_frame(64), 1'b0, "after an ignored re-enable");
 
     // Transmit reset in mid-frame
     f   = good_frame(300);
@@ -927,8 +1141,40 @@ module tb_spur_mac;
     join
     if (!saw) fail("transmit reset did not take the port down");
     tx_expect(f, T_TRUNC, "frame cut by transmit reset");
+    mib_expect(MIB_PORT_DOWN);
     while (sts_port_down) core_cycles(1);
     tx_send(good_frame(64), 1'b0, "after transmit reset");
+    mib_count_check(MIB_PORT_DOWN, "transmit reset");
+    mib_count_check(MIB_TX_FRAMES, "transmit reset");
+
+    // Transmit reset in the gap after a frame that went out whole. Well into the gap the
+    // frame counts as sent. Right at its end it is counted exactly once, as sent or dropped.
+    f = good_frame(100);
+    fork
+      tx_drive(f, 1'b0);
+      tx_reset_after_burst(16);
+      tx_expect(f, T_EXACT, "transmit reset late in the gap");
+    join
+    mib_expect(MIB_TX_FRAMES, f.size());
+    while (sts_port_down) core_cycles(1);
+    mib_count_check(MIB_TX_FRAMES, "transmit reset late in the gap");
+    mib_count_check(MIB_PORT_DOWN, "transmit reset late in the gap");
+
+    f = good_frame(100);
+    sent_before = mib_count(MIB_TX_FRAMES) + mib_count(MIB_PORT_DOWN);
+    fork
+      tx_drive(f, 1'b0);
+      tx_reset_after_burst(0);
+      tx_expect(f, T_EXACT, "transmit reset at the end of a frame");
+    join
+    while (sts_port_down) core_cycles(1);
+    #(2000);
+    if (mib_count(MIB_TX_FRAMES) + mib_count(MIB_PORT_DOWN) != sent_before + 1)
+      fail("transmit reset at the end of a frame: not counted exactly once");
+    if (mib_count(MIB_TX_FRAMES) > mib_count_expected(MIB_TX_FRAMES))
+      mib_expect(MIB_TX_FRAMES, f.size());
+    else mib_expect(MIB_PORT_DOWN);
+    tx_send(good_frame(64), 1'b0, "after transmit reset in the gap");
 
     tx_done = 1'b1;
   endtask
@@ -955,7 +1201,9 @@ module tb_spur_mac;
         #(700);
         @(negedge clk_core);
         rst_core_n = 1'b1;
-        core_cycles(INIT_CYCLES);
+        core_cycles(INIT_CYCLES / 2);
+        if (!sts_rx_in_reset) fail("receive not shown in reset during the walk");
+        core_cycles(INIT_CYCLES - INIT_CYCLES / 2);
         init_done = 1'b1;
       end
       begin

@@ -10,11 +10,14 @@ module tb_trunk_mac;
   localparam int RSN_OVERSIZE = 3;
   localparam int RSN_RX_ERROR = 4;
   localparam int RSN_RX_RESET = 8;
+  localparam int RSN_PORT_DOWN = 20;
   localparam int RSN_RX_DISABLED = 21;
 
   localparam int MIB_TX_FRAMES = 3;
   localparam int MIB_TX_UNDERRUN = 6;
   localparam int MIB_DROP_BASE = 32;
+  localparam int MIB_PORT_DOWN = MIB_DROP_BASE + RSN_PORT_DOWN;
+  localparam int MIB_RX_DISABLED = MIB_DROP_BASE + RSN_RX_DISABLED;
 
   // Line timing: 125 MHz, receive 100 ppm fast, transmit 100 ppm slow
   localparam real CORE_HALF = 1.25;
@@ -320,6 +323,29 @@ module tb_trunk_mac;
     mib_exp.push_back({counter[5:0], octets[15:0]});
   endfunction
 
+  function automatic int mib_count(int counter);
+    int n = 0;
+    foreach (mib_got[i]) if (int'(mib_got[i][21:16]) == counter) n++;
+    return n;
+  endfunction
+
+  function automatic int mib_count_expected(int counter);
+    int n = 0;
+    foreach (mib_exp[i]) if (int'(mib_exp[i][21:16]) == counter) n++;
+    return n;
+  endfunction
+
+  // Counters that only one of the two sequences produces can be checked as it runs
+  task automatic mib_count_check(int counter, string what);
+    int got_n;
+    int exp_n;
+    #(1000);
+    got_n = mib_count(counter);
+    exp_n = mib_count_expected(counter);
+    if (got_n != exp_n)
+      fail($sformatf("%s: %0d events of counter %0d, expected %0d", what, got_n, counter, exp_n));
+  endtask
+
   task automatic mib_check(string what);
     bit [21:0] got[$];
     bit [21:0] exp[$] = mib_exp;
@@ -421,11 +447,13 @@ module tb_trunk_mac;
   localparam int T_EXACT = 0;  // whole frame without error
   localparam int T_ERROR = 1;  // a correct prefix, then tx_er to the end
   localparam int T_TRUNC = 2;  // a correct prefix without error
+  localparam int T_CUT = 3;  // a correct prefix, with or without tx_er after it
 
   task automatic tx_expect(bytes_t wire_bytes, int mode, string what, int exact_idle = -1);
     tx_burst b;
     bit [7:0] exp[$];
     int first_er = -1;
+    int good;
     int waited = 0;
     while (tx_got.size() == 0) begin
       #(10);
@@ -456,10 +484,18 @@ module tb_trunk_mac;
           fail($sformatf("%s: byte %0d wrong before the error", what, i));
         if (first_er >= exp.size()) fail($sformatf("%s: error after the whole frame", what));
       end
-      default: begin
+      T_TRUNC: begin
         if (first_er >= 0) fail($sformatf("%s: unexpected tx_er", what));
         if (b.data.size() >= exp.size()) fail($sformatf("%s: burst not truncated", what));
         foreach (b.data[i]) if (b.data[i] != exp[i]) fail($sformatf("%s: byte %0d wrong", what, i));
+      end
+      default: begin
+        good = (first_er >= 0) ? first_er : b.data.size();
+        if (good >= exp.size()) fail($sformatf("%s: burst not cut", what));
+        for (int i = 0; i < good; i++)
+        if (b.data[i] != exp[i]) fail($sformatf("%s: byte %0d wrong", what, i));
+        for (int i = good; i < b.er.size(); i++)
+        if (!b.er[i]) fail($sformatf("%s: tx_er drops at byte %0d", what, i));
       end
     endcase
   endtask
@@ -594,13 +630,64 @@ module tb_trunk_mac;
     phy_idle(IPG_BYTES);
     rx_expect_none("ignored bursts");
 
-    // Receive disabled
+    // Receive disabled: every frame counted by the port as disabled whatever it holds, false
+    // carriers still ignored, nothing passed
     cfg_rx_enable = 1'b0;
     f = good_frame(64);
     phy_frame(f);
-    mib_expect(MIB_DROP_BASE + RSN_RX_DISABLED);
+    mib_expect(MIB_RX_DISABLED);
+    phy_frame(good_frame(30));
+    mib_expect(MIB_RX_DISABLED);
+    f = good_frame(64);
+    f[50] ^= 8'h20;
+    phy_frame(f);
+    mib_expect(MIB_RX_DISABLED);
+    phy_frame(good_frame(2000));
+    mib_expect(MIB_RX_DISABLED);
+    f = good_frame(100);
+    bq_frame(f);
+    bq_er[8+20] = 1'b1;
+    phy_send();
+    phy_idle(IPG_BYTES);
+    mib_expect(MIB_RX_DISABLED);
+    bq_clear();
+    bq_preamble(7);
+    phy_send();
+    phy_idle(IPG_BYTES);
+    mib_expect(MIB_RX_DISABLED);
+    bq_clear();
+    bq_preamble(7);
+    bq_er[2] = 1'b1;
+    bq_bytes(good_frame(64));
+    phy_send();
+    phy_idle(IPG_BYTES);
     rx_expect_none("receive disabled");
+    mib_count_check(MIB_RX_DISABLED, "receive disabled");
+
+    // The decision is taken at the SFD: enabling in mid-frame does not pick the frame up, and
+    // disabling in mid-frame does not cut it
+    f = good_frame(300);
+    fork
+      phy_frame(f);
+      begin
+        repeat (8 + 100) @(negedge gmii_rx_clk);
+        cfg_rx_enable = 1'b1;
+      end
+    join
+    mib_expect(MIB_RX_DISABLED);
+    rx_expect_none("enabled in mid-frame");
+    mib_count_check(MIB_RX_DISABLED, "enabled in mid-frame");
+    f = good_frame(300);
+    fork
+      phy_frame(f);
+      begin
+        repeat (8 + 100) @(negedge gmii_rx_clk);
+        cfg_rx_enable = 1'b0;
+      end
+    join
+    rx_expect(f, RSN_OK, M_EXACT, "disabled in mid-frame");
     cfg_rx_enable = 1'b1;
+    mib_count_check(MIB_RX_DISABLED, "disabled in mid-frame");
     f = good_frame(64);
     phy_frame(f);
     rx_expect(f, RSN_OK, M_EXACT, "receive enabled again");
@@ -642,7 +729,17 @@ module tb_trunk_mac;
     mib_expect(MIB_TX_FRAMES, w.size());
   endtask
 
+  task automatic tx_reset_after_burst(int clocks);
+    while (!gmii_tx_en) @(negedge gmii_tx_clk);
+    while (gmii_tx_en) @(negedge gmii_tx_clk);
+    repeat (clocks) @(negedge gmii_tx_clk);
+    rst_tx_n = 1'b0;
+    #(200);
+    rst_tx_n = 1'b1;
+  endtask
+
   task automatic tx_sequence(bytes_t first);
+    int sent_before;
     bytes_t f;
     bit saw;
     bit fcs_gen[12];
@@ -680,17 +777,69 @@ module tb_trunk_mac;
     if (sts_port_down) fail("port down after underrun");
     tx_send(good_frame(80), 1'b0, "after underrun");
 
-    // Transmit disabled: port down, frames taken and dropped
+    // Underrun, then transmit disabled while the rest of that frame is still to come: the
+    // frame stays an underrun, and the next one is sent whole
+    f = good_frame(400);
+    fork
+      tx_drive(f, 1'b0, 200, 1500.0);
+      tx_expect(f, T_ERROR, "underrun before disable");
+      begin
+        @(posedge gmii_tx_er);
+        #(200);
+        cfg_tx_enable = 1'b0;
+      end
+    join
+    mib_expect(MIB_TX_UNDERRUN);
+    cfg_tx_enable = 1'b1;
+    core_cycles(2);
+    tx_send(good_frame(70), 1'b0, "after underrun and disable");
+    mib_count_check(MIB_PORT_DOWN, "underrun and disable");
+    mib_count_check(MIB_TX_UNDERRUN, "underrun and disable");
+
+    // Transmit disabled: port down, frames taken, dropped and counted
     cfg_tx_enable = 1'b0;
     core_cycles(2);
     if (!sts_port_down) fail("port not down with transmit disabled");
     tx_drive(good_frame(64), 1'b0);
+    mib_expect(MIB_PORT_DOWN);
+    tx_drive(random_bytes(30), 1'b1);
+    mib_expect(MIB_PORT_DOWN);
     #(2000);
     tx_expect_none("transmit disabled");
-    cfg_tx_enable = 1'b1;
+    mib_count_check(MIB_PORT_DOWN, "transmit disabled");
+
+    // enabled while a frame is being dropped: the rest of it is dropped too
+    fork
+      tx_drive(good_frame(90), 1'b0, 30, 200.0);
+      begin
+        #(100);
+        cfg_tx_enable = 1'b1;
+      end
+    join
+    mib_expect(MIB_PORT_DOWN);
     core_cycles(2);
     if (sts_port_down) fail("port still down after enable");
     tx_send(good_frame(64), 1'b0, "transmit enabled again");
+    tx_expect_none("rest of a frame dropped while disabled");
+    mib_count_check(MIB_PORT_DOWN, "enabled in mid-frame");
+
+    // disabled in mid-frame: the copy is abandoned and counted once, not as sent
+    f = good_frame(600);
+    fork
+      tx_drive(f, 1'b0);
+      begin
+        while (!gmii_tx_en) @(negedge gmii_tx_clk);
+        repeat (300) @(negedge gmii_tx_clk);
+        cfg_tx_enable = 1'b0;
+      end
+    join
+    tx_expect(f, T_CUT, "disabled in mid-frame");
+    mib_expect(MIB_PORT_DOWN);
+    cfg_tx_enable = 1'b1;
+    core_cycles(2);
+    tx_send(good_frame(64), 1'b0, "after disable in mid-frame");
+    mib_count_check(MIB_PORT_DOWN, "disabled in mid-frame");
+    mib_count_check(MIB_TX_FRAMES, "disabled in mid-frame");
 
     // Transmit reset in mid-frame
     f   = good_frame(1500);
@@ -709,8 +858,40 @@ module tb_trunk_mac;
     join
     if (!saw) fail("transmit reset did not take the port down");
     tx_expect(f, T_TRUNC, "frame cut by transmit reset");
+    mib_expect(MIB_PORT_DOWN);
     while (sts_port_down) core_cycles(1);
     tx_send(good_frame(64), 1'b0, "after transmit reset");
+    mib_count_check(MIB_PORT_DOWN, "transmit reset");
+    mib_count_check(MIB_TX_FRAMES, "transmit reset");
+
+    // Transmit reset in the gap after a frame that went out whole. Well into the gap the
+    // frame counts as sent. Right at its end it is counted exactly once, as sent or dropped.
+    f = good_frame(100);
+    fork
+      tx_drive(f, 1'b0);
+      tx_reset_after_burst(4);
+      tx_expect(f, T_EXACT, "transmit reset late in the gap");
+    join
+    mib_expect(MIB_TX_FRAMES, f.size());
+    while (sts_port_down) core_cycles(1);
+    mib_count_check(MIB_TX_FRAMES, "transmit reset late in the gap");
+    mib_count_check(MIB_PORT_DOWN, "transmit reset late in the gap");
+
+    f = good_frame(100);
+    sent_before = mib_count(MIB_TX_FRAMES) + mib_count(MIB_PORT_DOWN);
+    fork
+      tx_drive(f, 1'b0);
+      tx_reset_after_burst(0);
+      tx_expect(f, T_EXACT, "transmit reset at the end of a frame");
+    join
+    while (sts_port_down) core_cycles(1);
+    #(2000);
+    if (mib_count(MIB_TX_FRAMES) + mib_count(MIB_PORT_DOWN) != sent_before + 1)
+      fail("transmit reset at the end of a frame: not counted exactly once");
+    if (mib_count(MIB_TX_FRAMES) > mib_count_expected(MIB_TX_FRAMES))
+      mib_expect(MIB_TX_FRAMES, f.size());
+    else mib_expect(MIB_PORT_DOWN);
+    tx_send(good_frame(64), 1'b0, "after transmit reset in the gap");
 
     tx_done = 1'b1;
   endtask
@@ -737,7 +918,9 @@ module tb_trunk_mac;
         #(70);
         @(negedge clk_core);
         rst_core_n = 1'b1;
-        core_cycles(INIT_CYCLES);
+        core_cycles(INIT_CYCLES / 2);
+        if (!sts_rx_in_reset) fail("receive not shown in reset during the walk");
+        core_cycles(INIT_CYCLES - INIT_CYCLES / 2);
         rx_sequence();
       end
       begin
