@@ -308,6 +308,17 @@ clock that comes back never sends the rest of the old frame.
 A transmit FIFO that runs empty in mid-frame drives ``tx_er`` for the rest of that frame and
 counts ``TX_UNDERRUN``. The port stays up.
 
+``TX_MAX_BYTES`` counts preamble and SFD. A byte-limit cut-off sends ``tx_er`` before the flush.
+A stall cut-off flushes at once and holds the line half in reset, so ``tx_en`` falls without a
+clock edge and no ``tx_er`` is sent. ``PORT_STATUS`` bit 3 is also set during a watchdog flush,
+and bit 2 during the reset walk.
+
+Each frame the MAC takes for transmission is counted once: as ``TX_FRAMES`` when the last byte
+of its 12-byte gap has been written, as ``TX_UNDERRUN``, or as ``PORT_DOWN``. A transmit reset
+or watchdog flush in the first 3 gap bytes on a spur (6 on a trunk) counts the frame as
+``PORT_DOWN`` even though it left whole, because the core cannot tell. A jabbering burst that
+starts while receive is disabled still cuts the port off.
+
 Resets
 ------
 
