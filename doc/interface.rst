@@ -177,8 +177,9 @@ Egress editing
 ~~~~~~~~~~~~~~
 
 A frame sent on port ``e`` leaves untagged when ``e`` is in its VLAN's untagged mask, and
-otherwise tagged with TPID 8100, its PCP, its DEI and its VID. A trapped frame and a frame
-injected by the host are sent exactly as they were received or written. A frame that leaves in
+otherwise tagged with TPID 8100, its PCP, its DEI and its VID. A trapped frame, a frame
+injected by the host, and every frame sent to the host port are sent exactly as they were
+received or written, so software sees each extracted frame as it arrived on its ingress wire. A frame that leaves in
 the form it came is sent with its original FCS. Any other frame gets a new FCS, and a frame that
 becomes shorter than 64 bytes by losing its tag is padded with zero bytes to 64. An inserted tag
 has DEI 0 and the frame's PCP. An untagged frame of more than 1,518 bytes that gains a tag is
