@@ -6,6 +6,7 @@ module icn_cdc_fifo_sva #(
 ) (
     input logic           wr_clk,
     input logic           wr_rst_n,
+    input logic           wr_rst_sync_n,
     input logic           wr_flush,
     input logic           wr_en,
     input logic           wr_full,
@@ -13,21 +14,23 @@ module icn_cdc_fifo_sva #(
     input logic           wr_in_reset,
     input logic           rd_clk,
     input logic           rd_rst_n,
+    input logic           rd_rst_sync_n,
     input logic           rd_flush,
     input logic           rd_en,
     input logic           rd_empty,
     input logic [PTR_W:0] rd_level,
     input logic           rd_in_reset,
+    input logic [    2:0] wr_state_q,
+    input logic [    2:0] wr_state_next,
     input logic           wr_assert_q,
-    input logic           wr_release_q,
+    input logic           wr_ping_q,
     input logic [PTR_W:0] wr_ptr_bin_q,
     input logic [PTR_W:0] wr_ptr_gray_q,
-    input logic           wr_rd_ack_sync,
-    input logic           wr_rd_request_sync,
+    input logic [    1:0] wr_rd_state_sync,
+    input logic           wr_rd_echo_sync,
     input logic [PTR_W:0] wr_rd_gray_sync,
     input logic [PTR_W:0] wr_fill,
-    input logic           rd_request_q,
-    input logic           rd_ack_q,
+    input logic [    1:0] rd_state_q,
     input logic [PTR_W:0] rd_ptr_bin_q,
     input logic [PTR_W:0] rd_ptr_gray_q,
     input logic           rd_wr_assert_sync,
@@ -36,6 +39,17 @@ module icn_cdc_fifo_sva #(
 );
 
   localparam int DEPTH = 1 << PTR_W;
+
+  // States, as in icn_cdc_fifo
+  localparam logic [2:0] WR_SETTLE = 3'd0;
+  localparam logic [2:0] WR_PING = 3'd1;
+  localparam logic [2:0] WR_ACK = 3'd2;
+  localparam logic [2:0] WR_RELEASE = 3'd3;
+  localparam logic [2:0] WR_RUN = 3'd4;
+  localparam logic [1:0] RD_RUN = 2'b00;
+  localparam logic [1:0] RD_REQ = 2'b01;
+  localparam logic [1:0] RD_ACK = 2'b11;
+  localparam logic [1:0] RD_EXIT = 2'b10;
 
   // Checks start once each half has been seen in reset, because the initial state is random.
   bit wr_started = 1'b0;
@@ -46,11 +60,8 @@ module icn_cdc_fifo_sva #(
 
   wire wr_push = wr_en && !wr_full;
   wire rd_pop = rd_en && !rd_empty;
-
-  // Transitions out of reset, taken on the coming edge
-  wire wr_leaving = wr_release_q && !wr_rd_ack_sync && !wr_flush && !wr_rd_request_sync
-      && (wr_rd_gray_sync == '0);
-  wire rd_leaving = rd_ack_q && !rd_wr_assert_sync && !rd_flush && (rd_wr_gray_sync == '0);
+  wire wr_leaving = (wr_state_q == WR_RELEASE) && (wr_state_next == WR_RUN);
+  wire rd_leaving = (rd_state_q == RD_ACK) && !rd_wr_assert_sync && !rd_flush && (rd_wr_gray_sync == '0);
 
   // Write half
   wr_in_reset_on_raw_reset :
@@ -62,9 +73,34 @@ module icn_cdc_fifo_sva #(
   wr_full_in_reset :
   assert property (@(posedge wr_clk) disable iff (!wr_started || !wr_rst_n) wr_in_reset |-> wr_full && (wr_level == '0));
 
+  wr_state_legal :
+  assert property (@(posedge wr_clk) disable iff (!wr_started) wr_state_q <= WR_RUN);
+
+  wr_assert_follows_state :
+  assert property (@(posedge wr_clk) disable iff (!wr_started)
+      wr_assert_q == (wr_state_q != WR_RELEASE && wr_state_q != WR_RUN));
+
+  // the ping moves only as the settle step ends, and the acknowledge is taken only after it
+  wr_ping_moves_after_settle :
+  assert property (@(posedge wr_clk) disable iff (!wr_started || !wr_rst_sync_n) $changed(
+      wr_ping_q
+  ) |-> $past(
+      wr_state_q
+  ) == WR_SETTLE && wr_state_q == WR_PING);
+
+  wr_release_after_ack :
+  assert property (@(posedge wr_clk) disable iff (!wr_started || !wr_rst_sync_n)
+      wr_state_q == WR_RELEASE && $past(
+      wr_state_q
+  ) != WR_RELEASE |-> $past(
+      wr_state_q
+  ) == WR_ACK && $past(
+      wr_rd_state_sync
+  ) == RD_ACK);
+
   wr_no_push_when_full :
   assert property (@(posedge wr_clk) disable iff (!wr_started || !wr_rst_n)
-      !wr_push && !wr_release_q |=> $stable(
+      !wr_push && wr_state_q != WR_RELEASE |=> $stable(
       wr_ptr_bin_q
   ));
 
@@ -83,7 +119,7 @@ module icn_cdc_fifo_sva #(
 
   wr_gray_one_bit :
   assert property (@(posedge wr_clk) disable iff (!wr_started || !wr_rst_n)
-      !wr_release_q |=> $countones(
+      wr_state_q != WR_RELEASE |=> $countones(
       wr_ptr_gray_q ^ $past(wr_ptr_gray_q)
   ) <= 1);
 
@@ -92,21 +128,32 @@ module icn_cdc_fifo_sva #(
 
   // the write half leaves last
   wr_leaves_after_read_half :
-  assert property (@(posedge wr_clk) disable iff (!wr_started || !wr_rst_n) wr_leaving |-> !rd_ack_q);
+  assert property (@(posedge wr_clk) disable iff (!wr_started || !wr_rst_n)
+      wr_leaving |-> rd_state_q == RD_RUN || rd_state_q == RD_EXIT || rd_state_q == RD_REQ);
 
   // Read half
   rd_in_reset_on_raw_reset :
   assert property (@(posedge rd_clk) disable iff (!rd_started) !rd_rst_n |-> rd_in_reset);
 
+  // a flush that arrives in RD_EXIT is taken one cycle later
   rd_in_reset_on_flush :
-  assert property (@(posedge rd_clk) disable iff (!rd_started || !rd_rst_n) rd_flush |=> rd_in_reset);
+  assert property (@(posedge rd_clk) disable iff (!rd_started || !rd_rst_n)
+      rd_flush ##1 rd_flush |=> rd_in_reset);
 
   rd_empty_in_reset :
   assert property (@(posedge rd_clk) disable iff (!rd_started || !rd_rst_n) rd_in_reset |-> rd_empty && (rd_level == '0));
 
+  // the state moves one bit at a time, so the write half never samples a state it was not in
+  rd_state_gray :
+  assert property (@(posedge rd_clk) disable iff (!rd_started || !rd_rst_sync_n) $past(
+      rd_rst_sync_n
+  ) |-> $countones(
+      rd_state_q ^ $past(rd_state_q)
+  ) <= 1);
+
   rd_no_pop_when_empty :
   assert property (@(posedge rd_clk) disable iff (!rd_started || !rd_rst_n)
-      !rd_pop && !rd_ack_q |=> $stable(
+      !rd_pop && rd_state_q != RD_ACK |=> $stable(
       rd_ptr_bin_q
   ));
 
@@ -129,7 +176,7 @@ module icn_cdc_fifo_sva #(
 
   rd_gray_one_bit :
   assert property (@(posedge rd_clk) disable iff (!rd_started || !rd_rst_n)
-      !rd_ack_q |=> $countones(
+      rd_state_q != RD_ACK |=> $countones(
       rd_ptr_gray_q ^ $past(rd_ptr_gray_q)
   ) <= 1);
 
@@ -137,45 +184,42 @@ module icn_cdc_fifo_sva #(
   rd_leaves_before_write_half :
   assert property (@(posedge rd_clk) disable iff (!rd_started || !rd_rst_n) rd_leaving |-> wr_in_reset);
 
-  rd_request_and_ack_exclusive :
-  assert property (@(posedge rd_clk) disable iff (!rd_started) !(rd_request_q && rd_ack_q));
-
-  wr_assert_and_release_exclusive :
-  assert property (@(posedge wr_clk) disable iff (!wr_started) !(wr_assert_q && wr_release_q));
-
 endmodule
 
 bind icn_cdc_fifo icn_cdc_fifo_sva #(
     .WIDTH(WIDTH),
     .PTR_W(PTR_W)
 ) u_icn_cdc_fifo_sva (
-    .wr_clk            (wr_clk),
-    .wr_rst_n          (wr_rst_n),
-    .wr_flush          (wr_flush),
-    .wr_en             (wr_en),
-    .wr_full           (wr_full),
-    .wr_level          (wr_level),
-    .wr_in_reset       (wr_in_reset),
-    .rd_clk            (rd_clk),
-    .rd_rst_n          (rd_rst_n),
-    .rd_flush          (rd_flush),
-    .rd_en             (rd_en),
-    .rd_empty          (rd_empty),
-    .rd_level          (rd_level),
-    .rd_in_reset       (rd_in_reset),
-    .wr_assert_q       (wr_assert_q),
-    .wr_release_q      (wr_release_q),
-    .wr_ptr_bin_q      (wr_ptr_bin_q),
-    .wr_ptr_gray_q     (wr_ptr_gray_q),
-    .wr_rd_ack_sync    (wr_rd_ack_sync),
-    .wr_rd_request_sync(wr_rd_request_sync),
-    .wr_rd_gray_sync   (wr_rd_gray_sync),
-    .wr_fill           (wr_fill),
-    .rd_request_q      (rd_request_q),
-    .rd_ack_q          (rd_ack_q),
-    .rd_ptr_bin_q      (rd_ptr_bin_q),
-    .rd_ptr_gray_q     (rd_ptr_gray_q),
-    .rd_wr_assert_sync (rd_wr_assert_sync),
-    .rd_wr_gray_sync   (rd_wr_gray_sync),
-    .rd_fill           (rd_fill)
+    .wr_clk           (wr_clk),
+    .wr_rst_n         (wr_rst_n),
+    .wr_rst_sync_n    (wr_rst_sync_n),
+    .wr_flush         (wr_flush),
+    .wr_en            (wr_en),
+    .wr_full          (wr_full),
+    .wr_level         (wr_level),
+    .wr_in_reset      (wr_in_reset),
+    .rd_clk           (rd_clk),
+    .rd_rst_n         (rd_rst_n),
+    .rd_rst_sync_n    (rd_rst_sync_n),
+    .rd_flush         (rd_flush),
+    .rd_en            (rd_en),
+    .rd_empty         (rd_empty),
+    .rd_level         (rd_level),
+    .rd_in_reset      (rd_in_reset),
+    .wr_state_q       (wr_state_q),
+    .wr_state_next    (wr_state_next),
+    .wr_assert_q      (wr_assert_q),
+    .wr_ping_q        (wr_ping_q),
+    .wr_ptr_bin_q     (wr_ptr_bin_q),
+    .wr_ptr_gray_q    (wr_ptr_gray_q),
+    .wr_rd_state_sync (wr_rd_state_sync),
+    .wr_rd_echo_sync  (wr_rd_echo_sync),
+    .wr_rd_gray_sync  (wr_rd_gray_sync),
+    .wr_fill          (wr_fill),
+    .rd_state_q       (rd_state_q),
+    .rd_ptr_bin_q     (rd_ptr_bin_q),
+    .rd_ptr_gray_q    (rd_ptr_gray_q),
+    .rd_wr_assert_sync(rd_wr_assert_sync),
+    .rd_wr_gray_sync  (rd_wr_gray_sync),
+    .rd_fill          (rd_fill)
 );

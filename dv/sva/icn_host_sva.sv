@@ -16,7 +16,10 @@ module icn_host_sva (
     input logic [3:0] tx_inport,
     input logic       cfg_req,
     input logic       cfg_ack,
-    input logic       cfg_err
+    input logic       cfg_err,
+    input logic       irq_host_rx,
+    input logic       rx_ready_q,
+    input logic       pop
 );
 
   // Requests outstanding on the configuration port
@@ -61,23 +64,36 @@ module icn_host_sva (
   a_err_with_ack :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_err |-> cfg_ack);
 
+  // Extraction buffer: one frame at a time, and a frame stays ready until software pops it
+  a_no_take_while_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid && tx_ready |-> !rx_ready_q);
+
+  a_ready_on_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) irq_host_rx |-> rx_ready_q);
+
+  a_ready_until_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_ready_q && !pop |=> rx_ready_q);
+
 endmodule
 
 bind icn_host icn_host_sva u_icn_host_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .init_done (init_done),
-    .rx_valid  (rx_valid),
-    .rx_first  (rx_first),
-    .rx_end    (rx_end),
-    .tx_valid  (tx_valid),
-    .tx_ready  (tx_ready),
-    .tx_data   (tx_data),
-    .tx_first  (tx_first),
-    .tx_last   (tx_last),
-    .tx_fcs_gen(tx_fcs_gen),
-    .tx_inport (tx_inport),
-    .cfg_req   (cfg_req),
-    .cfg_ack   (cfg_ack),
-    .cfg_err   (cfg_err)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .init_done  (init_done),
+    .rx_valid   (rx_valid),
+    .rx_first   (rx_first),
+    .rx_end     (rx_end),
+    .tx_valid   (tx_valid),
+    .tx_ready   (tx_ready),
+    .tx_data    (tx_data),
+    .tx_first   (tx_first),
+    .tx_last    (tx_last),
+    .tx_fcs_gen (tx_fcs_gen),
+    .tx_inport  (tx_inport),
+    .cfg_req    (cfg_req),
+    .cfg_ack    (cfg_ack),
+    .cfg_err    (cfg_err),
+    .irq_host_rx(irq_host_rx),
+    .rx_ready_q (rx_ready_q),
+    .pop        (pop)
 );

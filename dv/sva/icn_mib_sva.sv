@@ -61,6 +61,11 @@ module icn_mib_sva #(
   a_err_with_ack :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_err |-> cfg_ack);
 
+  // a software read takes priority over events, so its latency is fixed, and a refused access
+  // is answered a cycle sooner
+  a_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_req && init_done |-> ##[2:3] cfg_ack);
+
 endmodule
 
 bind icn_mib icn_mib_sva #(

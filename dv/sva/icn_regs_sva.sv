@@ -16,7 +16,10 @@ module icn_regs_sva (
     input logic        cfg_we,
     input logic [11:0] cfg_addr,
     input logic [31:0] cfg_wdata,
-    input logic [15:0] cfg_ack
+    input logic [15:0] cfg_ack,
+    input logic [ 6:0] irq_set,
+    input logic [ 6:0] irq_clear,
+    input logic [ 6:0] irq_status_q
 );
 
   // Outstanding forwarded request
@@ -84,23 +87,53 @@ module icn_regs_sva (
   a_ack_expected :
   assert property (@(posedge clk) disable iff (!rst_n) (cfg_ack & ~pending_q) == '0);
 
+  a_ready_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |=> !apb_pready);
+
+  // Interrupt status: an event always sets its bit, and a bit falls only by a clearing write
+  logic [6:0] irq_set_q;
+  logic [6:0] irq_clear_q;
+  logic [6:0] irq_status_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_set_q         <= '0;
+      irq_clear_q       <= '0;
+      irq_status_prev_q <= '0;
+    end else begin
+      irq_set_q         <= irq_set;
+      irq_clear_q       <= irq_clear;
+      irq_status_prev_q <= irq_status_q;
+    end
+  end
+
+  a_event_sets_status :
+  assert property (@(posedge clk) disable iff (!rst_n) (irq_status_q & irq_set_q) == irq_set_q);
+
+  a_status_falls_by_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (irq_status_prev_q & ~irq_status_q & ~irq_clear_q) == '0);
+
 endmodule
 
 bind icn_regs icn_regs_sva u_icn_regs_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .init_done  (init_done),
-    .apb_psel   (apb_psel),
-    .apb_penable(apb_penable),
-    .apb_pwrite (apb_pwrite),
-    .apb_paddr  (apb_paddr),
-    .apb_pwdata (apb_pwdata),
-    .apb_pstrb  (apb_pstrb),
-    .apb_pready (apb_pready),
-    .apb_pslverr(apb_pslverr),
-    .cfg_req    (cfg_req),
-    .cfg_we     (cfg_we),
-    .cfg_addr   (cfg_addr),
-    .cfg_wdata  (cfg_wdata),
-    .cfg_ack    (cfg_ack)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .init_done   (init_done),
+    .apb_psel    (apb_psel),
+    .apb_penable (apb_penable),
+    .apb_pwrite  (apb_pwrite),
+    .apb_paddr   (apb_paddr),
+    .apb_pwdata  (apb_pwdata),
+    .apb_pstrb   (apb_pstrb),
+    .apb_pready  (apb_pready),
+    .apb_pslverr (apb_pslverr),
+    .cfg_req     (cfg_req),
+    .cfg_we      (cfg_we),
+    .cfg_addr    (cfg_addr),
+    .cfg_wdata   (cfg_wdata),
+    .cfg_ack     (cfg_ack),
+    .irq_set     (irq_set),
+    .irq_clear   (irq_clear),
+    .irq_status_q(irq_status_q)
 );

@@ -20,6 +20,9 @@ module icn_time_sva (
   a_valid_stays :
   assert property (@(posedge clk) disable iff (!rst_n) ptp_time_valid |=> ptp_time_valid);
 
+  a_valid_rises_with_step :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(ptp_time_valid) |-> time_step);
+
   // two boundaries in a row only follow a step that lands just below one
   a_irq_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) irq_pps && !time_step |=> !irq_pps);

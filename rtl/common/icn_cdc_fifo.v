@@ -1,8 +1,9 @@
 // Dual-clock FIFO with gray-coded pointers and a reset handshake between its halves.
-// The write half leads every reset episode: it asserts reset towards the read half, waits
-// for the read half to acknowledge, clears its pointer, and returns to operation only after
-// the read half has left reset. A raw reset or flush on the read side asks the write half
-// to start an episode, so either side's reset ends with both pointers cleared.
+// The write half runs every reset episode: it raises assert, waits for a ping round trip that
+// proves the read half has seen nothing older than the assert, waits for the acknowledge, clears
+// its pointer and drops assert, and runs again once the read half has left reset. A raw reset or
+// flush on the read side is held as a request until the write half starts an episode, so a reset
+// of any length on either side ends with both pointers cleared.
 
 module icn_cdc_fifo #(
     parameter WIDTH = 6,
@@ -34,6 +35,22 @@ module icn_cdc_fifo #(
   localparam [PTR_W:0] PTR_ZERO = 0;
   localparam [PTR_W:0] FIFO_FULL = {1'b1, {PTR_W{1'b0}}};
 
+  // Write half states
+  localparam [2:0] WR_SETTLE = 3'd0;
+  localparam [2:0] WR_PING = 3'd1;
+  localparam [2:0] WR_ACK = 3'd2;
+  localparam [2:0] WR_RELEASE = 3'd3;
+  localparam [2:0] WR_RUN = 3'd4;
+  localparam [1:0] WR_SETTLE_CYCLES = 2'd3;
+
+  // Read half states, gray coded because the write half samples them. Every move, a reset
+  // included, flips one bit. The one exception is a reset out of RD_EXIT, and the codes the
+  // write half may catch in passing then cost at most one more episode.
+  localparam [1:0] RD_RUN = 2'b00;
+  localparam [1:0] RD_REQ = 2'b01;
+  localparam [1:0] RD_ACK = 2'b11;
+  localparam [1:0] RD_EXIT = 2'b10;
+
   function [PTR_W:0] gray_to_bin;
     input [PTR_W:0] gray;
     integer i;
@@ -60,32 +77,35 @@ module icn_cdc_fifo #(
   );
 
   // Storage
-  reg  [WIDTH-1:0] fifo_mem_q         [0:DEPTH-1];
+  reg  [WIDTH-1:0] fifo_mem_q       [0:DEPTH-1];
 
   // Write half state
+  reg  [      2:0] wr_state_q;
+  reg  [      1:0] wr_settle_q;
   reg              wr_assert_q;
-  reg              wr_release_q;
+  reg              wr_ping_q;
   reg  [  PTR_W:0] wr_ptr_bin_q;
   reg  [  PTR_W:0] wr_ptr_gray_q;
 
   // Read half state
-  reg              rd_request_q;
-  reg              rd_ack_q;
+  reg  [      1:0] rd_state_q;
+  reg              rd_echo_early_q;
+  reg              rd_echo_q;
   reg  [  PTR_W:0] rd_ptr_bin_q;
   reg  [  PTR_W:0] rd_ptr_gray_q;
 
   // Crossings into the write domain
-  wire             wr_rd_request_sync;
-  wire             wr_rd_ack_sync;
+  wire [      1:0] wr_rd_state_sync;
+  wire             wr_rd_echo_sync;
   wire [  PTR_W:0] wr_rd_gray_sync;
 
   icn_sync #(
-      .WIDTH(2)
+      .WIDTH(3)
   ) u_wr_ctl_sync (
       .clk  (wr_clk),
       .rst_n(wr_rst_sync_n),
-      .d    ({rd_request_q, rd_ack_q}),
-      .q    ({wr_rd_request_sync, wr_rd_ack_sync})
+      .d    ({rd_state_q, rd_echo_q}),
+      .q    ({wr_rd_state_sync, wr_rd_echo_sync})
   );
 
   icn_sync #(
@@ -99,15 +119,16 @@ module icn_cdc_fifo #(
 
   // Crossings into the read domain
   wire           rd_wr_assert_sync;
+  wire           rd_wr_ping_sync;
   wire [PTR_W:0] rd_wr_gray_sync;
 
   icn_sync #(
-      .WIDTH(1)
+      .WIDTH(2)
   ) u_rd_ctl_sync (
       .clk  (rd_clk),
       .rst_n(rd_rst_sync_n),
-      .d    (wr_assert_q),
-      .q    (rd_wr_assert_sync)
+      .d    ({wr_assert_q, wr_ping_q}),
+      .q    ({rd_wr_assert_sync, rd_wr_ping_sync})
   );
 
   icn_sync #(
@@ -120,45 +141,57 @@ module icn_cdc_fifo #(
   );
 
   // Write half status
-  wire           wr_run = !wr_assert_q && !wr_release_q;
+  wire           wr_run = (wr_state_q == WR_RUN);
   wire [PTR_W:0] wr_fill = wr_ptr_bin_q - gray_to_bin(wr_rd_gray_sync);
   wire           wr_push = wr_en && !wr_full;
   wire [PTR_W:0] wr_ptr_bin_next = wr_ptr_bin_q + PTR_ONE;
+  wire           wr_rd_wants = (wr_rd_state_sync == RD_REQ);
+  wire           wr_rd_running = (wr_rd_state_sync == RD_RUN) || (wr_rd_state_sync == RD_EXIT);
 
   assign wr_full     = !wr_run || (wr_fill == FIFO_FULL);
   assign wr_level    = wr_run ? wr_fill : PTR_ZERO;
   assign wr_in_reset = !wr_run;
 
-  // Write half reset handshake. The pointer is cleared only while the read half has
-  // acknowledged and reads nothing, and it is deliberately not reset by wr_rst_n: an
-  // asynchronous jump to zero would reach a read half that is still running. A raw reset
-  // must last four cycles of a running read clock, so an acknowledge left over from an
-  // episode that the reset cut short has settled before it is sampled again.
+  // Write half episode. After a reset the synchronizers hold nothing until WR_SETTLE has run,
+  // and the ping is then set opposite to the echo just seen. The read half can echo that value
+  // only from an assert that is still in force, so after the echo any acknowledge it gives
+  // belongs to this episode, and no release left over from an earlier one is still on its way.
+  reg [2:0] wr_state_next;
+
+  always @(*) begin
+    wr_state_next = wr_state_q;
+    case (wr_state_q)
+      WR_SETTLE: if (wr_settle_q == 2'd0) wr_state_next = WR_PING;
+      WR_PING:   if (wr_rd_echo_sync == wr_ping_q) wr_state_next = WR_ACK;
+      WR_ACK:    if ((wr_rd_state_sync == RD_ACK) && !wr_flush) wr_state_next = WR_RELEASE;
+      WR_RELEASE: begin
+        if (wr_flush || wr_rd_wants) wr_state_next = WR_SETTLE;
+        else if (wr_rd_running && (wr_rd_gray_sync == PTR_ZERO)) wr_state_next = WR_RUN;
+      end
+      default:   if (wr_flush || wr_rd_wants) wr_state_next = WR_SETTLE;
+    endcase
+  end
+
   always @(posedge wr_clk or negedge wr_rst_sync_n) begin
     if (!wr_rst_sync_n) begin
-      wr_assert_q  <= 1'b1;
-      wr_release_q <= 1'b0;
-    end else if (wr_assert_q) begin
-      if (wr_rd_ack_sync && !wr_flush) begin
-        wr_assert_q  <= 1'b0;
-        wr_release_q <= 1'b1;
-      end
-    end else if (wr_release_q) begin
-      if (!wr_rd_ack_sync) begin
-        if (wr_flush || wr_rd_request_sync) begin
-          wr_assert_q  <= 1'b1;
-          wr_release_q <= 1'b0;
-        end else if (wr_rd_gray_sync == PTR_ZERO) begin
-          wr_release_q <= 1'b0;
-        end
-      end
-    end else if (wr_flush || wr_rd_request_sync) begin
+      wr_state_q  <= WR_SETTLE;
+      wr_settle_q <= WR_SETTLE_CYCLES;
       wr_assert_q <= 1'b1;
+      wr_ping_q   <= 1'b0;
+    end else begin
+      wr_state_q  <= wr_state_next;
+      wr_assert_q <= (wr_state_next != WR_RELEASE) && (wr_state_next != WR_RUN);
+      if (wr_state_q != WR_SETTLE) wr_settle_q <= WR_SETTLE_CYCLES;
+      else if (wr_settle_q != 2'd0) wr_settle_q <= wr_settle_q - 2'd1;
+      if ((wr_state_q == WR_SETTLE) && (wr_state_next == WR_PING)) wr_ping_q <= !wr_rd_echo_sync;
     end
   end
 
+  // The pointer is cleared only while the read half has acknowledged and reads nothing, and it is
+  // deliberately not reset by wr_rst_n: an asynchronous jump to zero would reach a read half that
+  // is still running.
   always @(posedge wr_clk) begin
-    if (wr_release_q) begin
+    if (wr_state_q == WR_RELEASE) begin
       wr_ptr_bin_q  <= PTR_ZERO;
       wr_ptr_gray_q <= PTR_ZERO;
     end else if (wr_push) begin
@@ -172,7 +205,7 @@ module icn_cdc_fifo #(
   end
 
   // Read half status
-  wire           rd_run = !rd_request_q && !rd_ack_q;
+  wire           rd_run = (rd_state_q == RD_RUN) || (rd_state_q == RD_EXIT);
   wire [PTR_W:0] rd_fill = gray_to_bin(rd_wr_gray_sync) - rd_ptr_bin_q;
   wire           rd_pop = rd_en && !rd_empty;
   wire [PTR_W:0] rd_ptr_bin_next = rd_ptr_bin_q + PTR_ONE;
@@ -182,24 +215,30 @@ module icn_cdc_fifo #(
   assign rd_in_reset = !rd_run;
   assign rd_data     = fifo_mem_q[rd_ptr_bin_q[PTR_W-1:0]];
 
-  // Read half reset handshake. The read half leaves reset only after the write half has
-  // dropped its assert and cleared its pointer, so the write half is always the last to leave.
+  // Read half handshake. The echo trails the ping by two cycles, one for a ping bit that was
+  // synchronized a cycle ahead of the assert bit and one for the state to take that assert in.
   always @(posedge rd_clk or negedge rd_rst_sync_n) begin
     if (!rd_rst_sync_n) begin
-      rd_request_q <= 1'b1;
-      rd_ack_q     <= 1'b0;
-    end else if (rd_ack_q) begin
-      if (!rd_wr_assert_sync && !rd_flush && (rd_wr_gray_sync == PTR_ZERO)) rd_ack_q <= 1'b0;
-    end else if (rd_wr_assert_sync) begin
-      rd_request_q <= 1'b0;
-      rd_ack_q     <= 1'b1;
-    end else if (rd_flush) begin
-      rd_request_q <= 1'b1;
+      rd_state_q      <= RD_REQ;
+      rd_echo_early_q <= 1'b0;
+      rd_echo_q       <= 1'b0;
+    end else begin
+      rd_echo_early_q <= rd_wr_ping_sync;
+      rd_echo_q       <= rd_echo_early_q;
+      case (rd_state_q)
+        RD_RUN:  if (rd_wr_assert_sync || rd_flush) rd_state_q <= RD_REQ;
+        RD_REQ:  if (rd_wr_assert_sync) rd_state_q <= RD_ACK;
+        RD_ACK: begin
+          if (!rd_wr_assert_sync && !rd_flush && (rd_wr_gray_sync == PTR_ZERO))
+            rd_state_q <= RD_EXIT;
+        end
+        default: rd_state_q <= RD_RUN;
+      endcase
     end
   end
 
   always @(posedge rd_clk) begin
-    if (rd_ack_q) begin
+    if (rd_state_q == RD_ACK) begin
       rd_ptr_bin_q  <= PTR_ZERO;
       rd_ptr_gray_q <= PTR_ZERO;
     end else if (rd_pop) begin

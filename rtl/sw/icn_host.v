@@ -92,12 +92,13 @@ module icn_host (
   wire data_ok = wr_data && (tx_state_q == TX_LOAD);
   wire data_last = (tx_words_q == tx_words_need_q - 9'd1);
 
-  // Extraction control
+  // Extraction control. A pop acts only on a ready frame, because the frame still being collected
+  // shares the count and must survive a pop that software writes meanwhile.
   reg rx_ready_q;
   reg [11:0] rx_count_q;
   reg [3:0] rx_inport_q;
   reg [8:0] rx_rd_word_q;
-  wire pop = cfg_req && cfg_we && sel_rx_pop;
+  wire pop = cfg_req && cfg_we && sel_rx_pop && rx_ready_q;
   wire rd_rx_data = cfg_req && !cfg_we && sel_rx_data;
   wire [11:0] rx_rd_byte = {1'b0, rx_rd_word_q, 2'b00};
   wire rx_rd_live = rx_ready_q && (rx_rd_byte < rx_count_q);
@@ -115,8 +116,8 @@ module icn_host (
   always @(*) begin
     acc_reg_rdata = 32'd0;
     if (!cfg_we && sel_tx_status) acc_reg_rdata = {31'd0, tx_busy};
-    if (!cfg_we && sel_rx_status)
-      acc_reg_rdata = {12'd0, rx_inport_q, 1'b0, rx_count_q[LW-1:0], 3'd0, rx_ready_q};
+    if (!cfg_we && sel_rx_status && rx_ready_q)
+      acc_reg_rdata = {12'd0, rx_inport_q, 1'b0, rx_count_q[LW-1:0], 4'b0001};
   end
 
   // Injection buffer

@@ -33,6 +33,7 @@ module icn_mib #(
   /* verilator lint_off UNUSEDPARAM */
   `include "icn_params.vh"
   `include "icn_mib_map.vh"
+  `include "icn_drop_reasons.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SRC_W = (NUM_SRC > 1) ? $clog2(NUM_SRC) : 1;
@@ -46,6 +47,7 @@ module icn_mib #(
   localparam ROWS = 1 << ROW_W;
   localparam [ROW_W-1:0] ROW_LAST = {ROW_W{1'b1}};
   localparam [PW-1:0] PORT_LAST = ICN_NUM_PORTS - 1;
+  localparam [CW-1:0] DROP_END = ICN_MIB_DROP_BASE + ICN_RSN_COUNT;
 
   // Update kinds per bank
   localparam [1:0] KIND_ONE = 2'd0;
@@ -122,6 +124,12 @@ module icn_mib #(
   wire          cfg_issue = cfg_pend_q && !cfg_pend_err_q && init_done;
   wire          cfg_fail = cfg_pend_q && cfg_pend_err_q;
 
+  // Words other than the named counters and the drop reasons are unmapped.
+  wire [CW-1:0] cfg_addr_word = cfg_addr[7:2];
+  wire          cfg_addr_named = (cfg_addr_word <= ICN_MIB_LEARN_FULL);
+  wire          cfg_addr_drop = (cfg_addr_word >= ICN_MIB_DROP_BASE) && (cfg_addr_word < DROP_END);
+  wire          cfg_addr_mapped = cfg_addr_named || cfg_addr_drop;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_pend_q     <= 1'b0;
@@ -130,9 +138,9 @@ module icn_mib #(
       cfg_word_q     <= {CW{1'b0}};
     end else if (cfg_req) begin
       cfg_pend_q     <= 1'b1;
-      cfg_pend_err_q <= cfg_we || (cfg_addr[11:8] > PORT_LAST);
+      cfg_pend_err_q <= cfg_we || (cfg_addr[11:8] > PORT_LAST) || !cfg_addr_mapped;
       cfg_port_q     <= cfg_addr[11:8];
-      cfg_word_q     <= cfg_addr[7:2];
+      cfg_word_q     <= cfg_addr_word;
     end else if (cfg_issue || cfg_fail) begin
       cfg_pend_q <= 1'b0;
     end

@@ -58,8 +58,16 @@ module cdc_fifo_harness #(
       .rd_in_reset(rd_in_reset)
   );
 
-  // Random numbers, xorshift so every harness has its own stream
+  // Random numbers, xorshift so every harness has its own stream; +cdc_seed=N moves every stream
   int unsigned rng_state = SEED * 32'h9E3779B9 + 32'h1234567;
+
+  initial begin
+    int unsigned seed_offset;
+    if ($value$plusargs("cdc_seed=%d", seed_offset)) begin
+      rng_state = (SEED + seed_offset * 101) * 32'h9E3779B9 + 32'h1234567;
+      if (rng_state == 0) rng_state = 1;
+    end
+  end
 
   function automatic int unsigned rnd(int unsigned range);
     rng_state ^= rng_state << 13;
@@ -138,7 +146,8 @@ module cdc_fifo_harness #(
       fail($sformatf("rd_level %0d above occupancy %0d", rd_level, model_q.size()));
     if (rd_in_reset) rd_started <= 1'b1;
 
-    if (rd_en && !rd_empty) begin
+    // the read half's random power-up state counts only once it has been in reset
+    if (rd_started && rd_en && !rd_empty) begin
       if (rd_in_reset) fail("pop while the read half is in reset");
       if (model_q.size() == 0) fail($sformatf("popped %h with nothing expected", rd_data));
       else begin
@@ -172,10 +181,25 @@ module cdc_fifo_harness #(
   always @(posedge wr_in_reset) wr_reset_rises++;
   always @(posedge rd_in_reset) rd_reset_rises++;
 
-  // Reset and flush events
+  // Reset and flush events. A raw reset is as short as a glitch, shorter than either clock
+  // period, or many slow cycles long.
+  int short_resets;
+
   task automatic raw_reset(bit write_side);
     int hold_ps;
-    hold_ps = (4 + int'(rnd(12))) * SLOW_PS + int'(rnd(SLOW_PS));
+    int own_ps;
+    int other_ps;
+    int length_kind;
+    own_ps = 2 * (write_side ? WR_HALF_PS : RD_HALF_PS);
+    other_ps = 2 * (write_side ? RD_HALF_PS : WR_HALF_PS);
+    length_kind = int'(rnd(4));
+    case (length_kind)
+      0: hold_ps = 1 + int'(rnd(own_ps));
+      1: hold_ps = 1 + int'(rnd(other_ps));
+      2: hold_ps = 1 + int'(rnd(4 * other_ps));
+      default: hold_ps = (4 + int'(rnd(12))) * SLOW_PS + int'(rnd(SLOW_PS));
+    endcase
+    if (hold_ps < 4 * other_ps) short_resets++;
     if (write_side) wr_rst_n = 1'b0;
     else rd_rst_n = 1'b0;
     #(hold_ps);
@@ -197,12 +221,50 @@ module cdc_fifo_harness #(
     end
   endtask
 
+  task automatic glitch(bit write_side, int max_ps);
+    if (write_side) wr_rst_n = 1'b0;
+    else rd_rst_n = 1'b0;
+    #(1 + int'(rnd(max_ps)));
+    if (write_side) wr_rst_n = 1'b1;
+    else rd_rst_n = 1'b1;
+    short_resets++;
+  endtask
+
+  // A reset shorter than a write clock period that hits the read half just after it joined an
+  // episode, while the write half may still be waiting for its acknowledge.
+  task automatic read_glitch_in_episode();
+    fork
+      flush(1'b1);
+      begin
+        for (int guard = 0; guard < 400 && !rd_in_reset; guard++) @(posedge rd_clk);
+        #(int'(rnd(10 * RD_HALF_PS)));
+        glitch(1'b0, 2 * WR_HALF_PS);
+      end
+    join
+  endtask
+
+  // A short write reset just after the read half left reset, while the write half's release
+  // may still be on its way to the read half.
+  task automatic write_glitch_after_release();
+    fork
+      flush(1'b0);
+      begin
+        for (int guard = 0; guard < 400 && !rd_in_reset; guard++) @(posedge rd_clk);
+        for (int guard = 0; guard < 400 && rd_in_reset; guard++) @(posedge rd_clk);
+        #(int'(rnd(6 * WR_HALF_PS)));
+        glitch(1'b1, 2 * WR_HALF_PS);
+      end
+    join
+  endtask
+
   task automatic one_cause(int kind);
     case (kind)
       0: raw_reset(1'b1);
       1: raw_reset(1'b0);
       2: flush(1'b1);
-      default: flush(1'b0);
+      3: flush(1'b0);
+      4: read_glitch_in_episode();
+      default: write_glitch_after_release();
     endcase
   endtask
 
@@ -251,8 +313,8 @@ module cdc_fifo_harness #(
         int first_kind;
         int second_kind;
         int offset_ps;
-        first_kind = int'(rnd(4));
-        second_kind = int'(rnd(4));
+        first_kind = int'(rnd(6));
+        second_kind = int'(rnd(6));
         offset_ps = int'(rnd(4 * SLOW_PS));
         wr_rises_before = wr_reset_rises;
         rd_rises_before = rd_reset_rises;
@@ -266,7 +328,7 @@ module cdc_fifo_harness #(
       end else begin
         wr_rises_before = wr_reset_rises;
         rd_rises_before = rd_reset_rises;
-        one_cause(e % 4);
+        one_cause(int'(rnd(6)));
       end
       wait_settled();
       if (wr_reset_rises == wr_rises_before || rd_reset_rises == rd_rises_before)
@@ -285,8 +347,10 @@ module cdc_fifo_harness #(
     if (first_cycle_pushes == 0) fail("no push on the first cycle after a reset");
     if (episodes < EVENTS)
       fail($sformatf("only %0d reset episodes for %0d causes", episodes, EVENTS));
-    $display("%m: %0d transfers, %0d episodes, %0d first-cycle pushes, %0d errors", transfers,
-             episodes, first_cycle_pushes, errors);
+    if (short_resets == 0) fail("no reset shorter than four cycles of the other clock");
+    $display(
+        "%m: %0d transfers, %0d episodes, %0d short resets, %0d first-cycle pushes, %0d errors",
+        transfers, episodes, short_resets, first_cycle_pushes, errors);
     done = 1'b1;
   end
 

@@ -1,5 +1,5 @@
 +incdir+rtl/include
-rtl/common/icn_sync.v
+dv/unit/cdc_fifo/icn_sync_jitter.sv
 rtl/common/icn_reset_sync.v
 rtl/common/icn_cdc_fifo.v
 dv/sva/icn_cdc_fifo_sva.sv

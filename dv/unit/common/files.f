@@ -1,5 +1,7 @@
 +incdir+rtl/include
 -f rtl/sim_models.f
+rtl/common/icn_sync.v
+rtl/common/icn_reset_sync.v
 rtl/common/icn_crc32.v
 rtl/common/icn_arb_rr.v
 rtl/common/icn_sync_fifo.v

@@ -236,6 +236,112 @@ module tb_common;
            "FIFO exercise too thin: %0d transfers, %0d full cycles", transfers, full_cycles));
   endtask
 
+  // Synchronizers: a level reaches the output after exactly STAGES edges, and the reset
+  // synchronizer asserts without a clock and releases after exactly STAGES edges
+  logic [2:0] sync_d;
+  logic [2:0] sync2_q;
+  logic [2:0] sync3_q;
+  bit sync_rst_n;
+  logic rsync_in_n;
+  logic rsync2_out_n;
+  logic rsync3_out_n;
+
+  icn_sync #(
+      .WIDTH (3),
+      .STAGES(2)
+  ) u_sync2 (
+      .clk  (clk),
+      .rst_n(sync_rst_n),
+      .d    (sync_d),
+      .q    (sync2_q)
+  );
+
+  icn_sync #(
+      .WIDTH (3),
+      .STAGES(3)
+  ) u_sync3 (
+      .clk  (clk),
+      .rst_n(sync_rst_n),
+      .d    (sync_d),
+      .q    (sync3_q)
+  );
+
+  icn_reset_sync #(
+      .STAGES(2)
+  ) u_rsync2 (
+      .clk      (clk),
+      .rst_in_n (rsync_in_n),
+      .rst_out_n(rsync2_out_n)
+  );
+
+  icn_reset_sync #(
+      .STAGES(3)
+  ) u_rsync3 (
+      .clk      (clk),
+      .rst_in_n (rsync_in_n),
+      .rst_out_n(rsync3_out_n)
+  );
+
+  task automatic check_sync();
+    logic [2:0] history[$];
+    sync_rst_n = 1'b1;
+    rsync_in_n = 1'b1;
+    sync_d = '0;
+    @(negedge clk);
+    sync_rst_n = 1'b0;
+    #0.1;
+    if (sync2_q !== '0 || sync3_q !== '0) fail("icn_sync not cleared by its reset");
+    @(negedge clk);
+    sync_rst_n = 1'b1;
+    for (int cycle = 0; cycle < 400; cycle++) begin
+      @(negedge clk);
+      history.push_front(sync_d);
+      if (history.size() > 3) void'(history.pop_back());
+      if (history.size() > 1 && sync2_q !== history[1])
+        fail($sformatf("icn_sync of 2 stages gave %b, expected %b", sync2_q, history[1]));
+      sync_d = 3'($urandom);
+    end
+
+    // release after STAGES edges, assertion between edges without one
+    for (int n = 0; n < 20; n++) begin
+      int edges;
+      @(negedge clk);
+      #(0.1 + 0.1 * $urandom_range(0, 10));
+      rsync_in_n = 1'b0;
+      #0.05;
+      if (rsync2_out_n !== 1'b0 || rsync3_out_n !== 1'b0)
+        fail("reset synchronizer did not assert without a clock edge");
+      #(0.01 + 0.01 * $urandom_range(0, 20));
+      rsync_in_n = 1'b1;
+      edges = 0;
+      while (rsync2_out_n !== 1'b1 && edges < 10) begin
+        @(posedge clk);
+        #0.01;
+        edges++;
+        if (rsync3_out_n === 1'b1) fail("three-stage reset synchronizer released early");
+      end
+      if (edges != 2)
+        fail($sformatf("two-stage reset synchronizer released after %0d edges", edges));
+      @(posedge clk);
+      #0.01;
+      if (rsync3_out_n !== 1'b1) fail("three-stage reset synchronizer not released after 3 edges");
+    end
+  endtask
+
+  // the three-stage copy trails the two-stage one by one edge
+  logic [2:0] sync2_prev_q = '0;
+  bit sync_check_on = 1'b0;
+  int sync3_checks = 0;
+
+  always @(negedge clk) begin
+    if (sync_check_on) begin
+      sync3_checks++;
+      if (sync3_q !== sync2_prev_q)
+        fail($sformatf("icn_sync of 3 stages gave %b, expected %b", sync3_q, sync2_prev_q));
+    end
+    sync2_prev_q <= sync2_q;
+  end
+
   // RAM wrappers as flops and as macro arrays
   bit ram_start;
   bit [5:0] ram_done;
@@ -312,6 +418,15 @@ module tb_common;
     #10 rst_n = 1'b1;
 
     check_crc();
+    fork
+      check_sync();
+      begin
+        repeat (6) @(negedge clk);
+        sync_check_on = 1'b1;
+      end
+    join
+    sync_check_on = 1'b0;
+    if (sync3_checks < 300) fail("icn_sync of 3 stages hardly checked");
     ram_start = 1'b1;
     check_arb();
     check_sync_fifo();

@@ -315,6 +315,36 @@ module tb_host;
     e.inport = inport;
   endtask
 
+  // A pop written in the same cycle as the last byte of the next frame is taken
+  task automatic pop_on_last_byte(string what);
+    int guard = 0;
+    bit err;
+    do begin
+      @(posedge clk);
+      #0.25;
+      guard++;
+    end while (!(tx_valid && tx_last && tx_ready) && guard < 5000);
+    if (guard >= 5000) begin
+      fail({what, ": last byte never offered"});
+      return;
+    end
+    #0.05;
+    cfg_req = 1'b1;
+    cfg_we = 1'b1;
+    cfg_addr = RX_POP;
+    cfg_wdata = 32'h0;
+    @(posedge clk);
+    #0.3;
+    cfg_req = 1'b0;
+    guard   = 0;
+    while (!cfg_ack && guard < 50) begin
+      @(negedge clk);
+      guard++;
+    end
+    err = cfg_err;
+    if (err) fail({what, ": HOST_RX_POP returned an error"});
+  endtask
+
   byte unsigned frame[$];
   logic [31:0] data;
   bit err;
@@ -416,6 +446,34 @@ module tb_host;
     end
     repeat (5) @(negedge clk);
     if (host_rx_irqs != 28) fail($sformatf("%0d HOST_RX interrupts for 28 frames", host_rx_irqs));
+
+    // Pops while no frame is ready: the frame being collected stays whole
+    begin
+      automatic ext_t e;
+      logic [31:0] status;
+      make_ext(e, 1522, 4'd7);
+      gap_pct = 80;
+      ext_queue.push_back(e);
+      while (ext_pos < 300) @(negedge clk);
+      wr(RX_POP, 32'h0, 0, "HOST_RX_POP while collecting");
+      rd(RX_STATUS, status);
+      if (status !== 32'h0) fail($sformatf("HOST_RX_STATUS %h while collecting", status));
+      while (ext_pos < 900) @(negedge clk);
+      wr(RX_POP, 32'h0, 0, "HOST_RX_POP while collecting");
+      read_extracted(e, (e.bytes.size() + 3) / 4, "frame collected across pops");
+      wr(RX_POP, 32'h0, 0, "HOST_RX_POP");
+    end
+    for (int n = 0; n < 6; n++) begin
+      automatic ext_t e;
+      make_ext(e, 64 + 37 * n, 4'(n));
+      gap_pct = (n % 2) ? 0 : 50;
+      ext_queue.push_back(e);
+      pop_on_last_byte($sformatf("pop on the last byte %0d", n));
+      read_extracted(e, (e.bytes.size() + 3) / 4, $sformatf("frame completed under a pop %0d", n));
+      wr(RX_POP, 32'h0, 0, "HOST_RX_POP");
+    end
+    repeat (5) @(negedge clk);
+    if (host_rx_irqs != 35) fail($sformatf("%0d HOST_RX interrupts for 35 frames", host_rx_irqs));
 
     if (errors == 0) begin
       $display("TEST PASSED: host");

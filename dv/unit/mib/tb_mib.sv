@@ -9,7 +9,10 @@ module tb_mib;
   localparam WORDS = 64;
   localparam RX_FRAMES = 0;
   localparam TX_FRAMES = 3;
-  localparam WINDOW = 24;
+  localparam WINDOW = 12;
+  localparam LEARN_FULL = 11;
+  localparam DROP_BASE = 32;
+  localparam DROP_COUNT = 22;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -123,7 +126,7 @@ module tb_mib;
       if (pick < 25) c = RX_FRAMES;
       else if (pick < 60) c = ($urandom_range(0, 1) != 0) ? RX_FRAMES : TX_FRAMES;
       else if (pick < 75) c = $urandom_range(6, 11);
-      else c = $urandom_range(32, 63);
+      else c = $urandom_range(DROP_BASE, DROP_BASE + DROP_COUNT - 1);
       o = ($urandom_range(0, 3) == 0) ? 16'($urandom) : 16'($urandom_range(64, 1522));
     end
     ev_port[4*i+:4] = 4'(p);
@@ -204,8 +207,13 @@ module tb_mib;
       fail($sformatf("%s: port %0d word %0d read %h, expected %h", what, p, w, data, model[p][w]));
   endtask
 
+  function automatic bit mapped(int w);
+    return w <= LEARN_FULL || (w >= DROP_BASE && w < DROP_BASE + DROP_COUNT);
+  endfunction
+
   task automatic check_all(string what);
-    for (int p = 0; p < NP; p++) for (int w = 0; w < WORDS; w++) check_exact(p, w, what);
+    for (int p = 0; p < NP; p++)
+      for (int w = 0; w < WORDS; w++) if (mapped(w)) check_exact(p, w, what);
   endtask
 
   task automatic drain();
@@ -308,6 +316,20 @@ module tb_mib;
     if (!err) fail("read of port 15 did not return an error");
     cfg_access(0, 12'hFFC, data, err, rq, ak);
     if (!err) fail("read of port 15 did not return an error");
+    for (int w = 0; w < WORDS; w++) begin
+      automatic int p = $urandom_range(0, NP - 1);
+      cfg_access(0, 12'(p * 'h100 + w * 4), data, err, rq, ak);
+      if (err == mapped(w))
+        fail($sformatf(
+             "read of port %0d word %0d: error %b on a%s word",
+             p,
+             w,
+             err,
+             mapped(
+                 w
+             ) ? " mapped" : "n unmapped"
+             ));
+    end
     check_exact(0, 0, "after write attempt");
 
     // Random events from every source with concurrent reads

@@ -420,7 +420,7 @@ module tb_time;
     add_offset(64'd1);
     add_offset(-64'd1);
     for (int n = 0; n < 40; n++) begin
-      longint off = longint'($urandom_range(0, 999_999_999));
+      automatic longint off = longint'($urandom_range(0, 999_999_999));
       if ($urandom_range(0, 1)) off = -off;
       add_offset(off);
       run($urandom_range(1, 200));
