@@ -342,9 +342,8 @@ watchdog cut-off, until the reset ends. The next frame queued after the release 
 Each line FIFO half stays in reset until both of its halves are out of reset, so no entry is
 written into a FIFO whose other side is in reset. The write half sees a reset of the read half a
 few cycles of its own clock late, and entries it pushes in that window are discarded and never
-read. A domain reset must be held for at least four cycles of the other half's clock while that
-clock runs. The core reset meets this for every line clock by a wide margin only if it is held
-for at least 1.6 us, four spur clock cycles.
+read. A domain reset of any length, even shorter than a cycle of the other half's clock, takes
+both halves through a whole reset episode.
 
 Host port
 ---------
@@ -363,7 +362,8 @@ counters, and software counts the frames it extracts. ``HOST_TX_STATUS`` bit 0 i
 Frames queued for port 14 are extracted one at a time into a 2 KiB buffer. ``HOST_RX_STATUS``
 shows whether a frame is ready, its length including FCS and its ingress port. Each read of
 ``HOST_RX_DATA`` returns the next four bytes, byte 0 in bits 7:0. Writing ``HOST_RX_POP``
-discards the rest of the frame and starts the next one. The ``HOST_RX`` interrupt status is set
+discards the rest of the frame and starts the next one. A pop while no frame is ready is
+ignored, and ``HOST_RX_STATUS`` reads 0 while no frame is ready. The ``HOST_RX`` interrupt status is set
 when a frame becomes ready. A frame waits in its queue while the buffer is full.
 
 PTP clock
@@ -375,7 +375,8 @@ On every core cycle it adds ``INCR_NS`` nanoseconds and ``INCR_FRAC`` / 2^32 nan
 every cycle. ``ptp_pps`` is high while the nanoseconds are below ``PPS_WIDTH``. Software can set
 the time, or add a signed offset in nanoseconds (magnitude below 10^9), through ``TIME_CMD``. The
 ``PPS`` interrupt status is set at each second boundary that the clock reaches by counting, and
-when an added offset carries it into the next second. A set or a backward offset never sets it.
+when an added offset carries it into the next second. A set never sets it, and neither does a
+backward offset, except that a boundary reached by counting in the same cycle still counts.
 
 Register map
 ------------

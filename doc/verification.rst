@@ -196,7 +196,9 @@ failing it.
 
 * Frame preemption, Qbv gates, credit-based shapers, FRER, Qci, stream identification and
   timestamping are not built. Every class is express, every gate open.
-* Metastability in the FIFO reset handshake is not simulated. It rests on the design and on the
-  rule that a domain reset is held for four cycles of the other clock.
+* Metastability in the FIFO reset handshake is simulated only by a synchronizer model that
+  resolves one edge late. The handshake has no Murphi model yet.
+* The aging timer starts at the core reset rather than at the end of the reset walk, so the first
+  pass comes about 10 us early.
 * A dropped final fragment keeps its reassembly context open until the next start fragment
   (merge sublayer, not built).

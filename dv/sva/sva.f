@@ -1,3 +1,14 @@
-// bound checkers
+dv/sva/icn_handshake_sva.sv
+dv/sva/icn_sync_fifo_sva.sv
+dv/sva/icn_cdc_fifo_sva.sv
 dv/sva/icn_spur_port_sva.sv
 dv/sva/icn_trunk_port_sva.sv
+dv/sva/icn_bqm_writer_sva.sv
+dv/sva/icn_bqm_reader_sva.sv
+dv/sva/icn_bqm_sva.sv
+dv/sva/icn_fwd_sva.sv
+dv/sva/icn_fe_sva.sv
+dv/sva/icn_regs_sva.sv
+dv/sva/icn_mib_sva.sv
+dv/sva/icn_host_sva.sv
+dv/sva/icn_time_sva.sv
