@@ -191,8 +191,12 @@ Queues and admission
 Each port has eight queues, one per traffic class, and sends strictly by class, class 7 first.
 Frames of one class on one port leave in the order they were enqueued.
 
-A frame sent to an idle port starts on the wire within 2 us of its last byte on the ingress
-wire. This is the express latency target, and ``make test`` measures it from a trunk to a spur.
+An express 64-byte frame from a trunk to an idle, gate-open spur starts on the spur within 2 us
+of its last byte on the trunk. This is the express latency target, and ``make test`` measures
+it. No bound is stated for other paths.
+
+A port chooses its next frame when its transmitter can start it, at the end of the previous
+frame's 12-byte gap, so a higher-class frame that is enqueued during the gap goes first.
 
 Each copy of a frame, one per destination port, is admitted to its queue when all of these hold
 at the moment the frame-end pipeline takes it:
@@ -292,7 +296,8 @@ restores receive from the next frame start and counts ``RX_REENABLE``. A re-enab
 ``rx_dv`` is still high waits for it to fall.
 
 The receive timeout ends a frame when no nibble arrives for ``RX_TIMEOUT`` core cycles in
-mid-frame, which happens when the PHY's clock or data stops. The frame is discarded as
+mid-frame, which happens when the PHY's receive clock stops. While the clock runs with
+``rx_dv`` high, nibbles keep arriving and only the jabber guard applies. The frame is discarded as
 ``RX_TIMEOUT``. Receive is not cut off.
 
 Trunks have no receive timeout: a trunk frame whose clock stops simply resumes or is ended by
@@ -329,11 +334,16 @@ Each clock domain has its own reset, asynchronous in assertion and synchronous i
 walk of about 4,200 core cycles. Until the walk ends, no receive FIFO passes data to the core, so
 no frame is received, and ``apb_pready`` stays low, so an APB access started in the first cycle
 after reset completes when the walk ends. Frames on the wires during the reset and the walk are
-lost without being counted. Transmit outputs are idle.
+lost without being counted, and so is a frame whose preamble starts within 16 receive clock
+cycles of the end of the walk (``STATUS`` bit 0 rising). Transmit outputs are idle, and a frame
+being transmitted when ``rst_core_n`` falls is cut short: ``tx_en`` falls within a few transmit
+clock cycles, without ``tx_er``.
 
 A spur or trunk receive reset takes that port's receive down. A frame being passed to the core
-is discarded as ``RX_RESET``. Nothing arriving during the reset is received or counted. After
-release the receiver waits for ``rx_dv`` low, then takes the next frame.
+is discarded as ``RX_RESET``. Nothing arriving during the reset is received or counted. The
+reset ends 16 receive clock cycles after ``rst_*_rx_n`` rises. A frame whose preamble starts
+earlier may be lost without being counted. After that the receiver waits for ``rx_dv`` low,
+then takes the next frame.
 
 A spur or trunk transmit reset takes that port's transmit down. ``tx_en`` is low during the
 reset. The frame in progress is abandoned and the port is down, with its queues flushed as for a
@@ -439,13 +449,15 @@ Offset  Name              Type  Reset     Fields
 0x10    ``PORT_REENABLE`` WO    00000000  write 1 to bit 0 (receive) or bit 1 (transmit)
 ======  ================  ====  ========  ======================================================
 
-A port with transmit disabled is down, as after a watchdog cut-off. A port with receive disabled
-counts each frame it receives as ``RX_DISABLED``.
+A port with transmit disabled is down, as after a watchdog cut-off, and setting the enable
+again brings it up without a ``PORT_REENABLE`` write, which only undoes a cut-off. A port with
+receive disabled counts each frame it receives as ``RX_DISABLED``.
 
 Counters (0x2000)
 ~~~~~~~~~~~~~~~~~
 
-Counter ``c`` of port ``p`` is at 0x2000 + 0x100 * p + 4 * c. Counters count from 0 after the
+Counter ``c`` of port ``p`` is at 0x2000 + 0x100 * p + 4 * c. Counter numbers 12 to 31 and 54
+to 63 are not mapped and answer ``pslverr``. Counters count from 0 after the
 reset walk, wrap at 2^32 and are read only. A read of a low octet word latches the high word,
 which the next read of the high word of the same pair returns, so the pair reads consistently.
 
