@@ -195,8 +195,9 @@ An express 64-byte frame from a trunk to an idle, gate-open spur starts on the s
 of its last byte on the trunk. This is the express latency target, and ``make test`` measures
 it. No bound is stated for other paths.
 
-A port chooses its next frame when its transmitter can start it, at the end of the previous
-frame's 12-byte gap, so a higher-class frame that is enqueued during the gap goes first.
+A port chooses its next frame when its transmitter is about to be able to start it, no earlier
+than 2 us before the end of the previous frame's 12-byte gap on the wire. A higher-class frame
+that is enqueued before that point goes first.
 
 Each copy of a frame, one per destination port, is admitted to its queue when all of these hold
 at the moment the frame-end pipeline takes it:
