@@ -17,7 +17,7 @@ VFLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-sty
              --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 LINT_WAIVE := rtl/lint.vlt
 
-.PHONY: all lint elab test unit top mutants reg-header model clean
+.PHONY: all lint elab test unit mutants reg-header model clean
 
 all: lint elab test
 
@@ -35,6 +35,7 @@ elab:
 	TMPDIR=/tmp $(YOSYS) -q -l $(BUILD)/elab.log -c syn/elab.tcl
 
 include dv/model/model.mk
+include dv/tb/top.mk
 
 # Unit testbenches: dv/unit/NAME/files.f with top module tb_NAME
 build-unit-%:
@@ -74,20 +75,8 @@ unit: $(addprefix unit-,$(UNITS))
 # without failing the target, and the summary line counts it as a known failure.
 TESTS = model-test reg-header $(addprefix unit-,$(UNITS)) $(addprefix top-,$(TOP_TESTS))
 
-test:
-	@mkdir -p $(BUILD); pass=0; fail=0; known=0; failed=""; \
-	for t in $(TESTS); do \
-	  if $(MAKE) --no-print-directory -s $$t > $(BUILD)/$$t.out 2>&1; then \
-	    pass=$$((pass+1)); echo "PASS  $$t"; \
-	  elif awk -v t="$$t" '$$1 == t { found = 1 } END { exit !found }' dv/tests/known_issues.txt; then \
-	    known=$$((known+1)); echo "KNOWN $$t (listed known issue)"; tail -3 $(BUILD)/$$t.out; \
-	  else \
-	    fail=$$((fail+1)); failed="$$failed $$t"; echo "FAIL  $$t"; tail -15 $(BUILD)/$$t.out; \
-	  fi; \
-	done; \
-	echo "$$pass passed, $$((fail+known)) failed"; \
-	[ $$known -eq 0 ] || echo "$$known of the failures are listed known issues"; \
-	[ $$fail -eq 0 ]
+test: build-top
+	BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_tests.sh $(TESTS)
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,28 @@
+#!/usr/bin/env bash
+# Run every test target given on the command line, several at once, and print one line each
+# and the summary. A test listed in dv/tests/known_issues.txt may fail without failing the run.
+set -u
+out=${BUILD:-build}/tests
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$out"
+
+for t in "$@"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
+  ( if make --no-print-directory -s "$t" > "$out/$t.out" 2>&1; then echo pass; else echo fail; fi \
+      > "$out/$t.result" ) &
+done
+wait
+
+pass=0; fail=0; known=0
+for t in "$@"; do
+  if [ "$(cat "$out/$t.result" 2>/dev/null)" = pass ]; then
+    pass=$((pass + 1)); echo "PASS  $t"; grep -h '^latency_' "$out/$t.out"
+  elif awk -v t="$t" '$1 == t { found = 1 } END { exit !found }' dv/tests/known_issues.txt; then
+    known=$((known + 1)); echo "KNOWN $t (listed known issue)"; tail -3 "$out/$t.out"
+  else
+    fail=$((fail + 1)); echo "FAIL  $t"; tail -15 "$out/$t.out"
+  fi
+done
+echo "$pass passed, $((fail + known)) failed"
+[ $known -eq 0 ] || echo "$known of the failures are listed known issues"
+[ $fail -eq 0 ]

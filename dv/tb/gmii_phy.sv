@@ -1,0 +1,233 @@
+// GMII PHY model for one trunk
+`timescale 1ns/1ps
+
+module gmii_phy #(
+  parameter int PORT = 12
+) (
+  output logic       rx_clk,
+  output logic [7:0] rxd,
+  output logic       rx_dv,
+  output logic       rx_er,
+  output logic       tx_clk,
+  input  logic       gtx_clk,
+  input  logic [7:0] txd,
+  input  logic       tx_en,
+  input  logic       tx_er,
+  input  logic       tx_rst_n,
+  input  logic       rx_rst_n,
+  input  logic       core_rst_n
+);
+  import tb_pkg::*;
+
+  localparam real HALF_NS = 4.0;
+
+  port_agent ag;
+  bit        tx_held;
+
+  initial begin
+    ag = agent(PORT);
+    rx_clk = 0;
+    tx_clk = 0;
+    rxd = 0;
+    rx_dv = 0;
+    rx_er = 0;
+  end
+
+  // Receive clock
+  initial begin : rx_clock
+    real t;
+    #0.001;
+    t = $realtime + ag.rx_phase;
+    forever begin
+      t += HALF_NS * (1.0 + ag.rx_ppm * 1.0e-6);
+      #(t - $realtime);
+      if (rx_clk == 0 && ag.rx_hold) begin
+        while (ag.rx_hold) #(HALF_NS);
+        t = $realtime;
+      end
+      rx_clk = ~rx_clk;
+    end
+  end
+
+  // Transmit clock
+  initial begin : tx_clock
+    real t;
+    #0.001;
+    t = $realtime + ag.tx_phase;
+    forever begin
+      t += HALF_NS * (1.0 + ag.tx_ppm * 1.0e-6);
+      #(t - $realtime);
+      if (tx_clk == 0 && ag.tx_hold) begin
+        tx_held = 1;
+        while (ag.tx_hold) #(HALF_NS);
+        t = $realtime;
+      end
+      tx_clk = ~tx_clk;
+    end
+  end
+
+  // gmii_gtx_clk follows gmii_tx_clk, checked over the first cycles
+  initial begin : gtx_check
+    #100;
+    repeat (64) begin
+      @(tx_clk);
+      #1;
+      if (gtx_clk !== tx_clk) fail($sformatf("port %0d: gmii_gtx_clk does not follow gmii_tx_clk", PORT));
+    end
+  end
+
+  // Receive driver
+  bit      need_start, rx_reset_seen, core_down_seen;
+  realtime start_time;
+
+  always @(negedge rx_rst_n) rx_reset_seen = 1;
+
+  task automatic put_byte(logic [7:0] value, logic error);
+    @(negedge rx_clk);
+    rxd = value;
+    rx_dv = 1;
+    rx_er = error;
+    if (core_down) core_down_seen = 1;
+    if (need_start) begin
+      @(posedge rx_clk);
+      start_time = $realtime;
+      need_start = 0;
+    end
+  endtask
+
+  task automatic drive(line_item item);
+    int count = item.cut_at >= 0 && item.cut_at < item.data.size() ? item.cut_at : item.data.size();
+    int flags = item.flags;
+    int sent = 0;
+    bit reset_at_start = !rx_rst_n;
+
+    need_start = 1;
+    rx_reset_seen = 0;
+    core_down_seen = core_down;
+
+    for (int i = 0; i < item.garbage; i++) put_byte(8'h00, 0);
+    for (int i = 0; i < item.preamble; i++) put_byte(8'h55, 0);
+    if (!item.no_sfd) put_byte(8'hD5, 0);
+    item.t_start = start_time;
+
+    for (int i = 0; i < count; i++) begin
+      if (i == item.stop_clk_at) begin
+        ag.rx_hold = 1;
+        #(item.stop_ns);
+        ag.rx_hold = 0;
+        if (item.end_after_stop) break;
+      end
+      put_byte(item.data[i], i == item.rx_er_at);
+      if (i == item.rx_er_at) flags |= tb_model::LF_RX_ER;
+      sent++;
+    end
+    item.sent_bytes = sent;
+    @(posedge rx_clk);
+    item.t_last = $realtime;
+
+    @(negedge rx_clk);
+    rx_dv = 0;
+    rx_er = 0;
+    rxd = 0;
+    @(posedge rx_clk);
+
+    if (item.no_sfd || item.garbage > 0) flags |= tb_model::LF_NO_SFD;
+    if (core_down_seen || core_down || reset_at_start) flags |= tb_model::LF_LOST;
+    else if (rx_reset_seen) flags |= tb_model::LF_RX_RESET;
+    tb_model::rx(PORT, item, flags);
+
+    repeat (item.ipg - 1) @(negedge rx_clk);
+  endtask
+
+  initial begin : rx_driver
+    line_item item;
+    #0.002;
+    forever begin
+      while (ag.ingress.size() == 0) #100;
+      item = ag.ingress.pop_front();
+      debug($sformatf("port %0d: driving %0d bytes %s", PORT, item.data.size(), hex(item.data)));
+      drive(item);
+      item.done = 1;
+      ag.queued--;
+    end
+  end
+
+  // Transmit monitor
+  logic [7:0] bytes[$];
+  bit         in_frame, saw_er, saw_hold, saw_reset;
+  int         idle_clocks = 1000;
+  realtime    t_rise, t_first;
+
+  int         core_reset_clocks, after_hold, first_er;
+
+  always @(posedge tx_en) t_rise = $realtime;
+
+  always @(negedge tx_rst_n) if (in_frame) saw_reset = 1;
+  always @(negedge core_rst_n) if (in_frame) saw_reset = 1;
+
+  always @(posedge tx_clk) begin
+    if (!tx_rst_n && tx_en) fail($sformatf("port %0d: tx_en high during transmit reset", PORT));
+    core_reset_clocks = core_rst_n ? 0 : core_reset_clocks + 1;
+    if (core_reset_clocks > 4 && tx_en) fail($sformatf("port %0d: tx_en high during core reset", PORT));
+    if (tx_held) begin
+      tx_held = 0;
+      if (in_frame) begin
+        saw_hold = 1;
+        after_hold = 0;
+      end
+    end
+    if (tx_en) begin
+      if (!in_frame) begin
+        in_frame = 1;
+        t_first = $realtime;
+        bytes.delete();
+        saw_er = 0;
+        saw_hold = 0;
+        saw_reset = 0;
+        if (ag.check_ipg && idle_clocks < 12)
+          fail($sformatf("port %0d: gap of %0d bytes before a frame", PORT, idle_clocks));
+      end
+      if (saw_hold) begin
+        after_hold++;
+        // The symbol presented when the clock stopped is sampled at the first edge after it
+        // returns; anything later without tx_er is the rest of the old frame.
+        if (!tx_er && after_hold > 1)
+          fail($sformatf("port %0d: rest of a frame sent after its transmit clock stopped", PORT));
+        else if (after_hold == 16)
+          fail($sformatf("port %0d: burst still going 16 clocks after its transmit clock came back", PORT));
+      end
+      if (tx_er && !saw_er) first_er = bytes.size();
+      bytes.push_back(txd);
+      if (tx_er) saw_er = 1;
+      ag.last_tx_activity = $realtime;
+    end else begin
+      if (in_frame) begin
+        in_frame = 0;
+        finish_frame();
+        idle_clocks = 0;
+      end
+      if (idle_clocks < 1000) idle_clocks++;
+    end
+  end
+
+  function automatic void finish_frame();
+    egress_record rec = new();
+    int sfd = -1;
+    rec.port = PORT;
+    rec.t_rise = t_rise;
+    rec.t_start = t_first;
+    rec.t_end = $realtime;
+    rec.tx_er = saw_er;
+    rec.abandoned = saw_reset || saw_hold;
+    // Bytes from the first tx_er on carry no frame data
+    if (saw_er) bytes = bytes[0:first_er - 1];
+    for (int i = 0; i < bytes.size(); i++) begin
+      if (sfd < 0 && bytes[i] == 8'hD5) sfd = i;
+      else if (sfd >= 0) rec.data.push_back(bytes[i]);
+    end
+    rec.preamble_ok = sfd == 7;
+    for (int i = 0; i < 7 && i < bytes.size(); i++) if (bytes[i] != 8'h55) rec.preamble_ok = 0;
+    tb_model::egress(rec);
+  endfunction
+
+endmodule

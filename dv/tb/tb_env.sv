@@ -1,0 +1,87 @@
+// Test environment: the tests run as methods of one class
+`timescale 1ns/1ps
+
+interface tb_if (input logic clk_core);
+  import tb_pkg::*;
+
+  logic                 rst_core_n = 0;
+  logic [NUM_SPUR-1:0]  rst_spur_rx_n = '0;
+  logic [NUM_SPUR-1:0]  rst_spur_tx_n = '0;
+  logic [NUM_TRUNK-1:0] rst_trunk_rx_n = '0;
+  logic [NUM_TRUNK-1:0] rst_trunk_tx_n = '0;
+  logic                 irq;
+  logic                 ptp_pps;
+  logic [47:0]          ptp_time_sec;
+  logic [29:0]          ptp_time_ns;
+  logic                 ptp_time_valid;
+  logic [NUM_SPUR-1:0]  mii_rx_dv, mii_tx_en;
+  logic [NUM_TRUNK-1:0] gmii_rx_dv, gmii_tx_en;
+
+  // The core clock never stops, so its cycle count follows from the time
+  function automatic longint unsigned core_cycles();
+    return longint'($realtime / 2.5);
+  endfunction
+endinterface
+
+package tb_env_pkg;
+  import tb_pkg::*;
+  import tb_apb::*;
+
+  // Methods of a class are not inlined by Verilator, which keeps the generated code small.
+  class tb_env;
+    virtual tb_if vif;
+    apb_master    apb;
+    string        test_name;
+    int           seed;
+    rng           gen;
+
+    function new(virtual tb_if vif, apb_master apb, string test_name, int seed);
+      this.vif = vif;
+      this.apb = apb;
+      this.test_name = test_name;
+      this.seed = seed;
+      gen = new(seed);
+    endfunction
+
+    `include "tb_util.svh"
+    `include "tests_basic.svh"
+    `include "tests_traffic.svh"
+    `include "tests_errors.svh"
+    `include "tests_resets.svh"
+    `include "tests_review.svh"
+
+    task run();
+      fork
+        host_poller();
+      join_none
+      case (test_name)
+        "smoke":       test_smoke();
+        "registers":   test_registers();
+        "latency":     test_latency();
+        "vlan":        test_vlan();
+        "aging":       test_aging();
+        "host":        test_host();
+        "congestion":  test_congestion();
+        "traffic":     test_traffic();
+        "errors_rx":   test_errors_rx();
+        "jabber":      test_jabber();
+        "rx_timeout":  test_rx_timeout();
+        "tx_watchdog": test_tx_watchdog();
+        "tx_max_bytes": test_tx_max_bytes();
+        "reset_lines": test_reset_lines();
+        "reset_port":  test_reset_port();
+        "reset_core":  test_reset_core();
+        "desc_flood":  test_desc_flood();
+        "cell_drain":  test_cell_drain();
+        "short_frame": test_short_frame();
+        "bad_sa":      test_bad_sa();
+        default: begin
+          fail($sformatf("unknown test %s", test_name));
+          verdict();
+        end
+      endcase
+      finish_test();
+    endtask
+  endclass
+
+endpackage

@@ -1,0 +1,196 @@
+// Shared testbench types, frame helpers and per-port agents
+`timescale 1ns/1ps
+
+package tb_pkg;
+
+  `include "icn_params.vh"
+  `include "icn_reg_map.vh"
+  `include "icn_mib_map.vh"
+  `include "icn_drop_reasons.vh"
+
+  typedef logic [7:0] octets_t[$];
+
+  localparam int NUM_SPUR  = 12;
+  localparam int NUM_TRUNK = 2;
+  localparam int HOST_PORT = 14;
+  localparam int NUM_PORTS = 15;
+
+  // Test status
+  int unsigned errors;
+  string       first_error = "";
+  int unsigned max_errors = 20;
+  bit          verbose;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors == 1) first_error = msg;
+    if (errors <= max_errors) $display("[%0.3f us] ERROR %s", $realtime / 1000.0, msg);
+  endfunction
+
+  function automatic void note(string msg);
+    $display("[%0.3f us] %s", $realtime / 1000.0, msg);
+  endfunction
+
+  function automatic void debug(string msg);
+    if (verbose) note(msg);
+  endfunction
+
+  // xorshift64, so stimulus does not depend on the simulator's random streams
+  class rng;
+    logic [63:0] state;
+
+    function new(longint unsigned seed);
+      state = seed ^ 64'h9E37_79B9_7F4A_7C15;
+      if (state == 0) state = 1;
+      repeat (4) void'(next());
+    endfunction
+
+    function int unsigned next();
+      state ^= state << 13;
+      state ^= state >> 7;
+      state ^= state << 17;
+      return state[31:0] ^ state[63:32];
+    endfunction
+
+    function int range(int lo, int hi);
+      return lo + int'(next() % (hi - lo + 1));
+    endfunction
+
+    function bit chance(int percent);
+      return (next() % 100) < percent;
+    endfunction
+  endclass
+
+  // CRC-32 of IEEE 802.3, reflected, sent least significant byte first
+  function automatic logic [31:0] crc32(octets_t data, int count);
+    logic [31:0] crc = 32'hFFFF_FFFF;
+    for (int i = 0; i < count; i++) begin
+      crc ^= {24'd0, data[i]};
+      for (int b = 0; b < 8; b++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+    end
+    return ~crc;
+  endfunction
+
+  function automatic void append_fcs(ref octets_t data);
+    logic [31:0] crc = crc32(data, data.size());
+    for (int i = 0; i < 4; i++) data.push_back(crc[8*i +: 8]);
+  endfunction
+
+  function automatic bit fcs_ok(octets_t data);
+    logic [31:0] crc;
+    if (data.size() < 5) return 0;
+    crc = crc32(data, data.size() - 4);
+    for (int i = 0; i < 4; i++) if (data[data.size() - 4 + i] != crc[8*i +: 8]) return 0;
+    return 1;
+  endfunction
+
+  function automatic void put_mac(ref octets_t data, input logic [47:0] mac);
+    for (int i = 5; i >= 0; i--) data.push_back(mac[8*i +: 8]);
+  endfunction
+
+  // Frame of total length bytes, DA to FCS; vid < 0 leaves it untagged
+  function automatic octets_t make_frame(logic [47:0] da, logic [47:0] sa, int length, int vid = -1,
+                                         int pcp = 0, int dei = 0, logic [15:0] ethertype = 16'h88B5,
+                                         rng gen = null);
+    octets_t f;
+    put_mac(f, da);
+    put_mac(f, sa);
+    if (vid >= 0) begin
+      f.push_back(8'h81);
+      f.push_back(8'h00);
+      f.push_back({pcp[2:0], dei[0], vid[11:8]});
+      f.push_back(vid[7:0]);
+    end
+    f.push_back(ethertype[15:8]);
+    f.push_back(ethertype[7:0]);
+    for (int i = f.size(); i < length - 4; i++) f.push_back(gen == null ? 8'(i) : 8'(gen.next()));
+    append_fcs(f);
+    return f;
+  endfunction
+
+  function automatic string hex(octets_t data, input int count = 24);
+    string s = "";
+    for (int i = 0; i < data.size() && i < count; i++) s = {s, $sformatf("%02x", data[i])};
+    if (data.size() > count) s = {s, "..."};
+    return s;
+  endfunction
+
+  // One burst driven into a port by its PHY model
+  class line_item;
+    octets_t data;            // DA to FCS as put on the wire
+    int      preamble = 7;    // 55 bytes before the SFD
+    int      garbage = 0;     // non-preamble bytes ahead of the preamble
+    bit      no_sfd = 0;      // burst without SFD
+    int      ipg = 12;        // idle byte times after the burst
+    int      rx_er_at = -1;   // byte index where rx_er is raised with rx_dv
+    bit      odd_nibble = 0;  // one more nibble after the last byte (MII)
+    int      cut_at = -1;     // rx_dv falls after this many bytes
+    int      stop_clk_at = -1;// receive clock stops before this byte
+    real     stop_ns = 0;
+    bit      end_after_stop = 1;
+    int      flags;           // model line flags the test knows about (timeout)
+    int      sent_bytes;
+    int      id;
+    bit      done;
+    realtime t_start;         // first preamble nibble sampled
+    realtime t_last;          // last byte sampled by the switch
+  endclass
+
+  // One burst seen leaving a port
+  class egress_record;
+    int      port;
+    octets_t data;            // after the SFD
+    realtime t_rise;          // tx_en rising
+    realtime t_start;         // first edge with tx_en sampled high
+    realtime t_end;
+    bit      tx_er;
+    bit      preamble_ok;
+    bit      odd_nibble;
+    bit      abandoned;       // cut by a transmit reset or clock stop
+  endclass
+
+  class port_agent;
+    int      port;
+    bit      trunk;
+    line_item ingress[$];
+    int      queued;          // items handed to the driver and not finished
+
+    // clock set-up, read by the PHY model's clock generators
+    real     rx_ppm, tx_ppm, rx_phase, tx_phase;
+    bit      rx_hold, tx_hold;
+
+    // egress statistics and history
+    egress_record egress[$];
+    bit      keep_egress = 1;
+    int      tx_bursts;
+    realtime last_tx_activity;
+    bit      check_ipg = 1;
+
+    function new(int port);
+      this.port = port;
+      trunk = port >= NUM_SPUR;
+    endfunction
+
+    // A plain queue polled by the driver: Verilator re-evaluates a blocked mailbox get on
+    // every time step, which costs more than polling every 100 ns.
+    function void send(line_item item);
+      queued++;
+      ingress.push_back(item);
+    endfunction
+
+    function bit idle();
+      return queued == 0;
+    endfunction
+  endclass
+
+  port_agent agents[NUM_PORTS];
+
+  // Core reset or reset walk in progress: frames on the wires are lost
+  bit core_down = 1;
+
+  function automatic port_agent agent(int port);
+    if (agents[port] == null) agents[port] = new(port);
+    return agents[port];
+  endfunction
+
+endpackage

@@ -1,0 +1,33 @@
+# Top-level tests: tb_top is built once, then each test of dv/tests/top_tests.txt runs on seed 1
+# in its own folder, and its egress captures are decoded against the model's expectations.
+
+TOP_DIR   = $(BUILD)/top
+TOP_SRC   = $(shell find rtl dv/tb dv/sva dv/model -type f \( -name '*.v' -o -name '*.sv' -o -name '*.svh' \
+                -o -name '*.vh' -o -name '*.c' -o -name '*.h' -o -name '*.f' \))
+TOP_FLAGS = --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+            --x-assign unique --x-initial unique -O2 -CFLAGS -O1
+TOP_RUN   = +seed=1 +verilator+rand+reset+2 +verilator+seed+1
+
+.PHONY: build-top top
+
+$(TOP_DIR)/tb_top: $(TOP_SRC)
+	mkdir -p $(TOP_DIR)
+	$(VERILATOR) $(TOP_FLAGS) -f dv/tb/files.f --top-module tb_top -Mdir $(TOP_DIR)/obj -o ../tb_top \
+	    > $(TOP_DIR)/build.log 2>&1 || (tail -30 $(TOP_DIR)/build.log; exit 1)
+
+build-top: $(TOP_DIR)/tb_top
+
+build-top-%: build-top
+	@true
+
+# A test passes when it prints TEST PASSED, exits 0 within the time limit and its captures
+# match the expectations file.
+top-%: build-top
+	rm -rf $(TOP_DIR)/$* && mkdir -p $(TOP_DIR)/$*
+	cd $(TOP_DIR)/$* && timeout 900 ../tb_top +test=$* $(TOP_RUN) > run.log 2>&1; \
+	    rc=$$?; grep -h '^latency_\|^TEST' run.log; \
+	    if [ $$rc -eq 124 ]; then echo "TEST FAILED: wall-clock time-out"; exit 1; fi; \
+	    grep -q '^TEST PASSED' run.log && [ $$rc -eq 0 ] || { tail -20 run.log; exit 1; }
+	$(PYTHON) dv/scripts/check_egress.py $(TOP_DIR)/$*/expect.tsv $(TOP_DIR)/$*
+
+top: $(addprefix top-,$(TOP_TESTS))
