@@ -31,6 +31,12 @@ rtl/bqm/icn_bqm_buffer.v
 rtl/bqm/icn_bqm_alloc.v
 rtl/bqm/icn_bqm_finfo.v
 rtl/bqm/icn_bqm_desc.v
+rtl/bqm/icn_bqm_sel.v
+rtl/bqm/icn_bqm_first.v
+rtl/bqm/icn_bqm_ones.v
+rtl/bqm/icn_bqm_qm_issue.v
+rtl/bqm/icn_bqm_qm_state.v
+rtl/bqm/icn_bqm_qm_refs.v
 rtl/bqm/icn_bqm_qm.v
 rtl/bqm/icn_bqm_admit.v
 rtl/bqm/icn_bqm_regs.v

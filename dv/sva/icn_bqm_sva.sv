@@ -38,12 +38,11 @@ module icn_bqm_sva #(
     // queue manager
     input logic              s2_rel,
     input logic [       3:0] refs_now,
-    input logic              s3_valid,
-    input logic [       2:0] s3_op,
-    input logic              s3_write,
-    input logic [       6:0] s3_queue,
-    input logic              s1_valid,
-    input logic              s2_valid,
+    input logic              depth_wr,
+    input logic [       6:0] depth_queue,
+    input logic              pipe_busy,
+    input logic [       2:0] stage_on_queue,
+    input logic [   3*7-1:0] stage_queue,
     input logic              dnext_en,
     input logic              dnext_we,
     input logic [      10:0] dnext_addr,
@@ -52,8 +51,8 @@ module icn_bqm_sva #(
     input logic              ddata_we,
     input logic [      10:0] ddata_addr,
     input logic [      14:0] ddata_wdata,
-    input logic [      10:0] q_head       [120],
-    input logic [      10:0] q_tail       [120],
+    input logic [      10:0] q_head        [120],
+    input logic [      10:0] q_tail        [120],
     input logic [120*12-1:0] q_frames,
     input logic [120*12-1:0] q_cells,
     input logic [     119:0] q_nonempty,
@@ -70,6 +69,14 @@ module icn_bqm_sva #(
     input logic [14:0] adm_accept,
     input logic [14:0] adm_nodesc,
     input logic [14:0] adm_mask_held,
+    input logic        adm_valid,
+    input logic        adm_ready,
+    input logic        free_valid,
+    input logic        free_ready,
+    input logic [14:0] deq_valid,
+    input logic [14:0] deq_ready,
+    input logic [14:0] rel_valid,
+    input logic [14:0] rel_ready,
     input logic [14:0] deq_rvalid,
     input logic [14:0] link_rd_rvalid,
     input logic [14:0] rd_fi_rvalid,
@@ -124,6 +131,32 @@ module icn_bqm_sva #(
         wr_buf_req[p] && !wr_buf_gnt[p] |=> wr_buf_req[p]);
   end
 
+  // Grant delays. The three groups take turns, so a trunk or host client (six in round robin)
+  // waits at most 3 * 6 cycles and a spur client (24 in round robin) at most 3 * 24.
+  localparam int FAST_WAIT_MAX = 18;
+  localparam int SLOW_WAIT_MAX = 72;
+
+  int buf_wr_wait[15];
+  int buf_rd_wait[15];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || !init_done) begin
+      for (int p = 0; p < 15; p++) begin
+        buf_wr_wait[p] = 0;
+        buf_rd_wait[p] = 0;
+      end
+    end else begin
+      for (int p = 0; p < 15; p++) begin
+        buf_wr_wait[p] = (wr_buf_req[p] && !wr_buf_gnt[p]) ? buf_wr_wait[p] + 1 : 0;
+        buf_rd_wait[p] = (rd_buf_req[p] && !rd_buf_gnt[p]) ? buf_rd_wait[p] + 1 : 0;
+        assert (buf_wr_wait[p] <= ((p >= 12) ? FAST_WAIT_MAX : SLOW_WAIT_MAX))
+        else $error("buffer writer %0d waited %0d cycles", p, buf_wr_wait[p]);
+        assert (buf_rd_wait[p] <= ((p >= 12) ? FAST_WAIT_MAX : SLOW_WAIT_MAX))
+        else $error("buffer reader %0d waited %0d cycles", p, buf_rd_wait[p]);
+      end
+    end
+  end
+
   // Responses are one-hot
   resp_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -145,6 +178,59 @@ module icn_bqm_sva #(
   enq_within_accept :
   assert property (@(posedge clk) disable iff (!rst_n)
       enq_valid && enq_ready |-> ((enq_mask & ~adm_accept) == '0));
+
+  // No request to the queue manager waits for ever. Releases go first and each reader holds at
+  // most one, so every wait here is bounded well below the limit.
+  localparam int LIVE_MAX = 2000;
+
+  int adm_wait, enq_wait, free_wait;
+  int deq_wait[15];
+  int rel_wait[15];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_wait  = 0;
+      enq_wait  = 0;
+      free_wait = 0;
+      for (int p = 0; p < 15; p++) begin
+        deq_wait[p] = 0;
+        rel_wait[p] = 0;
+      end
+    end else begin
+      adm_wait  = (adm_valid && !adm_ready) ? adm_wait + 1 : 0;
+      enq_wait  = (enq_valid && !enq_ready) ? enq_wait + 1 : 0;
+      free_wait = (free_valid && !free_ready) ? free_wait + 1 : 0;
+      assert (adm_wait < LIVE_MAX && enq_wait < LIVE_MAX && free_wait < LIVE_MAX)
+      else
+        $error(
+            "frame-end request stuck: admission %0d, enqueue %0d, free %0d cycles",
+            adm_wait,
+            enq_wait,
+            free_wait
+        );
+      for (int p = 0; p < 15; p++) begin
+        deq_wait[p] = (deq_valid[p] && !deq_ready[p]) ? deq_wait[p] + 1 : 0;
+        rel_wait[p] = (rel_valid[p] && !rel_ready[p]) ? rel_wait[p] + 1 : 0;
+        assert (deq_wait[p] < LIVE_MAX && rel_wait[p] < LIVE_MAX)
+        else
+          $error(
+              "reader %0d request stuck: dequeue %0d, release %0d cycles",
+              p,
+              deq_wait[p],
+              rel_wait[p]
+          );
+      end
+    end
+  end
+
+  // Two operations on one queue are never in S1 to S3 together
+  for (genvar a = 0; a < 3; a++) begin : g_stage_a
+    for (genvar b = a + 1; b < 3; b++) begin : g_stage_b
+      qm_interlock :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(stage_on_queue[a] && stage_on_queue[b] && (stage_queue[7*a+:7] == stage_queue[7*b+:7])));
+    end
+  end
 
   // Flush FIFOs never overflow
   flush_fifo_room :
@@ -239,8 +325,8 @@ module icn_bqm_sva #(
         else
           $error("queue %0d holds %0d cells by count and %0d by its list", walk_queue, cells, sum);
       end
-      walk_pending = s3_valid && s3_write;
-      walk_queue   = s3_queue;
+      walk_pending = depth_wr;
+      walk_queue   = depth_queue;
 
       if (dnext_en && dnext_we) shadow_dnext[dnext_addr] = dnext_wdata;
       if (ddata_en && ddata_we) shadow_dcells[ddata_addr] = ddata_wdata[14:11];
@@ -256,7 +342,7 @@ module icn_bqm_sva #(
 
   desc_conserved :
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_done && !s1_valid && !s2_valid && !s3_valid |-> queued_frames + desc_free == NUM_DESC);
+      init_done && !pipe_busy |-> queued_frames + desc_free == NUM_DESC);
 
 endmodule
 
@@ -264,66 +350,79 @@ bind icn_bqm icn_bqm_sva #(
     .BUF_CELLS(BUF_CELLS),
     .NUM_DESC (NUM_DESC)
 ) u_icn_bqm_sva (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .init_done     (init_done),
-    .wr_buf_req    (wr_buf_req),
-    .wr_buf_gnt    (wr_buf_gnt),
-    .rd_buf_req    (rd_buf_req),
-    .rd_buf_addr   (rd_buf_addr),
-    .rd_buf_gnt    (rd_buf_gnt),
-    .rd_buf_rvalid (rd_buf_rvalid),
-    .hdr_buf_req   (hdr_buf_req),
-    .hdr_buf_addr  (hdr_buf_addr),
-    .hdr_buf_gnt   (hdr_buf_gnt),
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .wr_buf_req(wr_buf_req),
+    .wr_buf_gnt(wr_buf_gnt),
+    .rd_buf_req(rd_buf_req),
+    .rd_buf_addr(rd_buf_addr),
+    .rd_buf_gnt(rd_buf_gnt),
+    .rd_buf_rvalid(rd_buf_rvalid),
+    .hdr_buf_req(hdr_buf_req),
+    .hdr_buf_addr(hdr_buf_addr),
+    .hdr_buf_gnt(hdr_buf_gnt),
     .hdr_buf_rvalid(hdr_buf_rvalid),
-    .alloc_gnt     (alloc_gnt),
-    .alloc_cell    (alloc_cell),
-    .fl_tail       (u_alloc.fl_tail_q),
-    .fl_free       (u_alloc.fl_free_q),
+    .alloc_gnt(alloc_gnt),
+    .alloc_cell(alloc_cell),
+    .fl_tail(u_alloc.fl_tail_q),
+    .fl_free(u_alloc.fl_free_q),
     .link_acc_valid(u_alloc.acc_valid_q),
     .link_acc_write(u_alloc.acc_write_q),
-    .link_acc_addr (u_alloc.acc_addr_q),
+    .link_acc_addr(u_alloc.acc_addr_q),
     .link_acc_wdata(u_alloc.acc_wdata_q),
-    .link_walk     (u_alloc.walk_active_q),
-    .splice_valid  (u_alloc.splice_valid),
-    .splice_head   (u_alloc.splice_head),
-    .splice_tail   (u_alloc.splice_tail),
-    .splice_cells  (u_alloc.splice_cells),
-    .s2_rel        (u_qm.s2_rel),
-    .refs_now      (u_qm.refs_now),
-    .s3_valid      (u_qm.s3_valid_q),
-    .s3_op         (u_qm.s3_op_q),
-    .s3_write      (u_qm.s3_enq || u_qm.s3_deq_hit),
-    .s3_queue      (u_qm.s3_queue_q),
-    .s1_valid      (u_qm.s1_valid_q),
-    .s2_valid      (u_qm.s2_valid_q),
-    .dnext_en      (u_qm.u_desc_next_ram.en),
-    .dnext_we      (u_qm.u_desc_next_ram.we),
-    .dnext_addr    (u_qm.u_desc_next_ram.addr),
-    .dnext_wdata   (u_qm.u_desc_next_ram.wdata),
-    .ddata_en      (u_qm.u_desc_data_ram.en),
-    .ddata_we      (u_qm.u_desc_data_ram.we),
-    .ddata_addr    (u_qm.u_desc_data_ram.addr),
-    .ddata_wdata   (u_qm.u_desc_data_ram.wdata),
-    .q_head        (u_qm.q_head_q),
-    .q_tail        (u_qm.q_tail_q),
-    .q_frames      (u_qm.q_frames),
-    .q_cells       (u_qm.q_cells),
-    .q_nonempty    (q_nonempty),
-    .desc_free     (u_desc.free_q),
-    .frel_push     (u_qm.s3_flush_hit),
-    .frel_wr_ready (u_qm.frel_wr_ready),
-    .fmib_wr_ready (u_qm.fmib_wr_ready),
-    .enq_valid     (enq_valid),
-    .enq_ready     (enq_ready),
-    .enq_mask      (enq_mask),
-    .adm_rvalid    (adm_rvalid),
-    .adm_accept    (adm_accept),
-    .adm_nodesc    (adm_nodesc),
-    .adm_mask_held (u_admit.a1_mask_q),
-    .deq_rvalid    (deq_rvalid),
+    .link_walk(u_alloc.walk_active_q),
+    .splice_valid(u_alloc.splice_valid),
+    .splice_head(u_alloc.splice_head),
+    .splice_tail(u_alloc.splice_tail),
+    .splice_cells(u_alloc.splice_cells),
+    .s2_rel(u_qm.s2_rel_q),
+    .refs_now(u_qm.s2_refs_now),
+    .depth_wr(u_qm.s4_cells_wr_q),
+    .depth_queue(u_qm.s4_queue_q),
+    .pipe_busy     (u_qm.s1_enq_q || u_qm.s1_deq_q || u_qm.s1_flush_q || u_qm.s1_rel_q
+        || u_qm.s1_free_q || u_qm.s2_enq_q || u_qm.s2_deq_q || u_qm.s2_rel_q || u_qm.s2_free_q
+        || u_qm.s3_enq_q || u_qm.s3_deq_q || u_qm.s3_free_q),
+    .stage_on_queue({
+      u_qm.s3_enq_q || u_qm.s3_deq_q,
+      u_qm.s2_enq_q || u_qm.s2_deq_q,
+      u_qm.s1_enq_q || u_qm.s1_deq_q || u_qm.s1_flush_q
+    }),
+    .stage_queue({u_qm.s3_queue_q, u_qm.s2_queue_q, u_qm.s1_queue_q}),
+    .dnext_en(u_qm.u_desc_next_ram.en),
+    .dnext_we(u_qm.u_desc_next_ram.we),
+    .dnext_addr(u_qm.u_desc_next_ram.addr),
+    .dnext_wdata(u_qm.u_desc_next_ram.wdata),
+    .ddata_en(u_qm.u_desc_data_ram.en),
+    .ddata_we(u_qm.u_desc_data_ram.we),
+    .ddata_addr(u_qm.u_desc_data_ram.addr),
+    .ddata_wdata(u_qm.u_desc_data_ram.wdata),
+    .q_head(u_qm.u_state.q_head_q),
+    .q_tail(u_qm.u_state.q_tail_q),
+    .q_frames(u_qm.q_frames),
+    .q_cells(u_qm.q_cells),
+    .q_nonempty(q_nonempty),
+    .desc_free(u_desc.free_q),
+    .frel_push(u_qm.s3_flush_hit),
+    .frel_wr_ready(u_qm.frel_wr_ready),
+    .fmib_wr_ready(u_qm.fmib_wr_ready),
+    .enq_valid(enq_valid),
+    .enq_ready(enq_ready),
+    .enq_mask(enq_mask),
+    .adm_rvalid(adm_rvalid),
+    .adm_accept(adm_accept),
+    .adm_nodesc(adm_nodesc),
+    .adm_mask_held(u_admit.a1_mask_q),
+    .adm_valid(adm_valid),
+    .adm_ready(adm_ready),
+    .free_valid(free_valid),
+    .free_ready(free_ready),
+    .deq_valid(deq_valid),
+    .deq_ready(deq_ready),
+    .rel_valid(rel_valid),
+    .rel_ready(rel_ready),
+    .deq_rvalid(deq_rvalid),
     .link_rd_rvalid(link_rd_rvalid),
-    .rd_fi_rvalid  (rd_fi_rvalid),
-    .fe_fi_rvalid  (fe_fi_rvalid)
+    .rd_fi_rvalid(rd_fi_rvalid),
+    .fe_fi_rvalid(fe_fi_rvalid)
 );

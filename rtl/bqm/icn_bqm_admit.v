@@ -1,8 +1,8 @@
 // Admission of one frame's copies.
-// Rules 1 to 3 are tested for every queue of the mask in parallel, then the descriptors
-// that may be reserved are handed to the passing copies from the lowest port up, and the
-// copies left over are refused for lack of descriptors. A new request is taken only after
-// the previous frame's enqueue has updated the queue depths, so every admission sees them.
+// Rules 1 to 3 are tested for every queue of the mask in parallel, then the descriptors that may
+// be reserved go to the passing copies from the lowest port up, and the copies left over are
+// refused for lack of descriptors. A new request is taken only after the previous frame's
+// enqueue has updated the queue depths, so every admission sees them.
 
 module icn_bqm_admit (
     input wire clk,
@@ -42,18 +42,36 @@ module icn_bqm_admit (
 
   localparam NP = ICN_NUM_PORTS;
   localparam NW = ICN_CELL_CNT_W;
+  localparam [NW-1:0] MAX_COPIES = 15;
 
   // One frame between admission and its enqueue
   reg wait_enq_q;
 
   assign adm_ready = enable && !wait_enq_q && enq_quiet;
-  wire                   take = adm_valid && adm_ready;
+  wire       take = adm_valid && adm_ready;
 
-  // A1: depths of the class, cell room and descriptor allowance
-  reg                    a1_valid_q;
-  reg  [ ICN_MASK_W-1:0] a1_mask_q;
-  reg  [ICN_CLASS_W-1:0] a1_class_q;
-  reg  [            3:0] a1_cells_q;
+  // Descriptor allowance of a privileged class and the cell reserve test, registered every
+  // cycle. Nothing pops a descriptor or takes a reservation while admission is quiet, so these
+  // are current when a request is taken.
+  reg  [3:0] allow_all_q;
+  reg        cells_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allow_all_q <= 4'd0;
+      cells_ok_q  <= 1'b0;
+    end else begin
+      allow_all_q <= (free_desc > MAX_COPIES) ? MAX_COPIES[3:0] : free_desc[3:0];
+      cells_ok_q  <= (free_cells >= cfg_cell_reserve);
+    end
+  end
+
+  // A1: depths of the class and room in the class limit
+  reg                   a1_valid_q;
+  reg [ ICN_MASK_W-1:0] a1_mask_q;
+  reg [ICN_CLASS_W-1:0] a1_class_q;
+  reg [            3:0] a1_cells_q;
+  reg [         NW-1:0] a1_limit_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) a1_valid_q <= 1'b0;
@@ -65,55 +83,81 @@ module icn_bqm_admit (
       a1_mask_q  <= adm_mask;
       a1_class_q <= adm_class;
       a1_cells_q <= adm_cells;
+      a1_limit_q <= cfg_class_limit[NW*adm_class+:NW];
     end
   end
 
-  wire [NW-1:0] a1_limit = cfg_class_limit[NW*a1_class_q+:NW];
-  wire [NW:0] a1_room = {1'b0, a1_limit} - {{(NW - 3) {1'b0}}, a1_cells_q};
-  wire [NW:0] a1_spare = {1'b0, free_desc} - {1'b0, cfg_desc_reserve};
-  wire a1_privileged = cfg_desc_classes[a1_class_q];
-  wire [NW-1:0] a1_allow_wide = a1_privileged ? free_desc :
-      (a1_spare[NW] || (a1_spare[NW-1:0] == {NW{1'b0}})) ? {NW{1'b0}} : a1_spare[NW-1:0];
-  wire [3:0] a1_allow = (a1_allow_wide > 12'd15) ? 4'd15 : a1_allow_wide[3:0];
+  wire    [          NW:0] a1_room = {1'b0, a1_limit_q} - {{(NW - 3) {1'b0}}, a1_cells_q};
 
-  reg a2_valid_q;
-  reg [ICN_MASK_W-1:0] a2_mask_q;
-  reg [NW:0] a2_room_q;
-  reg a2_cells_ok_q;
-  reg [3:0] a2_allow_q;
-  reg [NW*NP-1:0] a2_qframes_q;
-  reg [NW*NP-1:0] a2_qcells_q;
+  reg                      a2_valid_q;
+  reg     [ICN_MASK_W-1:0] a2_mask_q;
+  reg     [          NW:0] a2_room_q;
+  reg                      a2_cells_ok_q;
+  reg                      a2_privileged_q;
+  reg     [           3:0] a2_allow_all_q;
+  reg     [          NW:0] a2_spare_q;
+  reg     [     NW*NP-1:0] a2_qframes_q;
+  reg     [     NW*NP-1:0] a2_qcells_q;
 
-  integer port_idx;
-  integer pass_idx;
-  integer rank_idx;
+  integer                  port_idx;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) a2_valid_q <= 1'b0;
     else a2_valid_q <= a1_valid_q;
   end
 
   always @(posedge clk) begin
-    a2_mask_q     <= a1_mask_q;
-    a2_room_q     <= a1_room;
-    a2_cells_ok_q <= (free_cells >= cfg_cell_reserve);
-    a2_allow_q    <= a1_allow;
+    a2_mask_q       <= a1_mask_q;
+    a2_room_q       <= a1_room;
+    a2_cells_ok_q   <= cells_ok_q;
+    a2_privileged_q <= cfg_desc_classes[a1_class_q];
+    a2_allow_all_q  <= allow_all_q;
+    a2_spare_q      <= {1'b0, free_desc} - {1'b0, cfg_desc_reserve};
     for (port_idx = 0; port_idx < NP; port_idx = port_idx + 1) begin
-      a2_qframes_q[NW*port_idx+:NW] <= q_frames[NW*(port_idx*ICN_NUM_CLASSES+{29'd0, a1_class_q})+:NW];
-      a2_qcells_q[NW*port_idx+:NW]  <= q_cells[NW*(port_idx*ICN_NUM_CLASSES+{29'd0, a1_class_q})+:NW];
+      a2_qframes_q[NW*port_idx+:NW] <=
+          q_frames[NW*(port_idx*ICN_NUM_CLASSES+{29'd0, a1_class_q})+:NW];
+      a2_qcells_q[NW*port_idx+:NW] <=
+          q_cells[NW*(port_idx*ICN_NUM_CLASSES+{29'd0, a1_class_q})+:NW];
     end
   end
 
-  // A2: rules 1 to 3 per copy
-  reg [ICN_MASK_W-1:0] a2_pass;
+  // A2: rules 1 to 3 per copy, and the descriptors that rule 4 leaves for the frame
+  reg [3:0] a2_allow;
+
   always @(*) begin
-    for (pass_idx = 0; pass_idx < NP; pass_idx = pass_idx + 1)
-    a2_pass[pass_idx] = a2_mask_q[pass_idx] && a2_cells_ok_q && !a2_room_q[NW]
+    if (a2_privileged_q) a2_allow = a2_allow_all_q;
+    else if (a2_spare_q[NW]) a2_allow = 4'd0;
+    else if (a2_spare_q[NW-1:0] > MAX_COPIES) a2_allow = MAX_COPIES[3:0];
+    else a2_allow = a2_spare_q[3:0];
+  end
+
+  reg     [ICN_MASK_W-1:0] a2_pass;
+  integer                  pass_idx;
+
+  always @(*) begin
+    for (pass_idx = 0; pass_idx < NP; pass_idx = pass_idx + 1) begin
+      a2_pass[pass_idx] = a2_mask_q[pass_idx] && a2_cells_ok_q && !a2_room_q[NW]
           && (a2_qcells_q[NW*pass_idx+:NW] <= a2_room_q[NW-1:0])
           && (a2_qframes_q[NW*pass_idx+:NW] < cfg_frame_limit);
+    end
+  end
+
+  // passing copies counted in groups of three ports
+  localparam GROUPS = NP / 3;
+
+  reg     [2*GROUPS-1:0] a2_group;
+  integer                group_idx;
+
+  always @(*) begin
+    for (group_idx = 0; group_idx < GROUPS; group_idx = group_idx + 1) begin
+      a2_group[2*group_idx+:2] = {1'b0, a2_pass[3*group_idx]} + {1'b0, a2_pass[3*group_idx+1]}
+          + {1'b0, a2_pass[3*group_idx+2]};
+    end
   end
 
   reg                  a3_valid_q;
   reg [ICN_MASK_W-1:0] a3_pass_q;
+  reg [  2*GROUPS-1:0] a3_group_q;
   reg [           3:0] a3_allow_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -123,21 +167,46 @@ module icn_bqm_admit (
 
   always @(posedge clk) begin
     a3_pass_q  <= a2_pass;
-    a3_allow_q <= a2_allow_q;
+    a3_group_q <= a2_group;
+    a3_allow_q <= a2_allow;
   end
 
-  // A3: descriptors to the lowest passing ports
-  reg [ICN_MASK_W-1:0] a3_accept;
-  reg [           3:0] a3_rank;
-  always @(*) begin
-    a3_rank = 4'd0;
-    for (rank_idx = 0; rank_idx < NP; rank_idx = rank_idx + 1) begin
-      a3_accept[rank_idx] = a3_pass_q[rank_idx] && (a3_rank < a3_allow_q);
-      a3_rank = a3_rank + {3'd0, a3_pass_q[rank_idx]};
+  // A3: descriptors to the lowest passing ports. A port's rank is the count of the groups below
+  // it plus the passing ports below it in its own group.
+  wire [3:0] a3_below[0:GROUPS];
+
+  assign a3_below[0] = 4'd0;
+  assign a3_below[1] = {2'b00, a3_group_q[1:0]};
+  assign a3_below[2] = {2'b00, a3_group_q[1:0]} + {2'b00, a3_group_q[3:2]};
+  assign a3_below[3] = a3_below[2] + {2'b00, a3_group_q[5:4]};
+  assign a3_below[4] = a3_below[2] + ({2'b00, a3_group_q[5:4]} + {2'b00, a3_group_q[7:6]});
+  assign a3_below[5] = a3_below[4] + {2'b00, a3_group_q[9:8]};
+
+  wire [ICN_MASK_W-1:0] a3_accept;
+
+  genvar rank_idx;
+  generate
+    for (rank_idx = 0; rank_idx < NP; rank_idx = rank_idx + 1) begin : g_rank
+      localparam GROUP = rank_idx / 3;
+      localparam FIRST = 3 * GROUP;
+      wire [1:0] in_group;
+      wire [3:0] rank;
+
+      if (rank_idx == FIRST) begin : g_first
+        assign in_group = 2'd0;
+      end else if (rank_idx == FIRST + 1) begin : g_second
+        assign in_group = {1'b0, a3_pass_q[FIRST]};
+      end else begin : g_third
+        assign in_group = {1'b0, a3_pass_q[FIRST]} + {1'b0, a3_pass_q[FIRST+1]};
+      end
+
+      assign rank                = a3_below[GROUP] + {2'b00, in_group};
+      assign a3_accept[rank_idx] = a3_pass_q[rank_idx] && (rank < a3_allow_q);
     end
-  end
+  endgenerate
 
-  wire [           3:0] a3_accept_count = (a3_rank < a3_allow_q) ? a3_rank : a3_allow_q;
+  wire [           3:0] a3_total = a3_below[GROUPS];
+  wire [           3:0] a3_accept_count = (a3_total < a3_allow_q) ? a3_total : a3_allow_q;
 
   // Answer
   reg                   out_valid_q;

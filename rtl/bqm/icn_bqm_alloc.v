@@ -1,10 +1,8 @@
 // Cell allocator and cell-link RAM.
-// Free cells form a list through the link RAM from fl_head to fl_tail. The tail is never
-// handed out, so the one write that splices a freed frame (link[fl_tail] = frame head) can
-// never land on a cell that a writer owns. Cells are detached from the head ahead of demand
-// into a small prefetch stack, so a grant never waits for the RAM. The one RAM port serves,
-// in this order, the init walk, splices, urgent refills, writer link writes and reader link
-// reads, and refills otherwise. Reader link data comes back three cycles after the grant.
+// Free cells form a list through the link RAM from fl_head to fl_tail. The tail is never handed
+// out, so the one write that splices a freed frame (link[fl_tail] = frame head) can never land on
+// a cell that a writer owns. Cells are taken off the head ahead of demand into a four-deep
+// prefetch stack, one every three cycles, and grants come from that stack only.
 
 module icn_bqm_alloc #(
     parameter BUF_CELLS = 1536
@@ -65,14 +63,14 @@ module icn_bqm_alloc #(
   // Free list state
   reg [ICN_CELL_W-1:0] fl_head_q;
   reg [ICN_CELL_W-1:0] fl_tail_q;
+  reg fl_avail_q;
   reg [ICN_CELL_CNT_W-1:0] fl_free_q;
   reg [ICN_CELL_W-1:0] pf_cell_q[0:PF_DEPTH-1];
   reg [PF_CNT_W-1:0] pf_count_q;
   reg refill_busy_q;
 
-  wire [PF_CNT_W-1:0] pf_level = pf_count_q + {{(PF_CNT_W - 1) {1'b0}}, refill_busy_q};
-  wire refill_ok = walk_done && !refill_busy_q && (fl_head_q != fl_tail_q) && (pf_level < PF_DEPTH);
-  wire refill_urgent = refill_ok && (pf_level < 2);
+  // Refills go one at a time, so the stack level is the count alone when a refill may start
+  wire refill_ok = walk_done && !refill_busy_q && fl_avail_q && (pf_count_q < PF_DEPTH);
 
   // Allocation grants, all from the one prefetch stack
   /* verilator lint_off UNUSEDSIGNAL */
@@ -91,12 +89,15 @@ module icn_bqm_alloc #(
       .pick_q(alloc_pick_q)
   );
 
-  wire alloc_take = |alloc_gnt;
+  wire                alloc_take = |alloc_gnt;
   wire [PF_CNT_W-2:0] pf_top = pf_count_q[PF_CNT_W-2:0] - 1'b1;
   assign alloc_cell = pf_cell_q[pf_top];
 
   // Link clients: writers in bits 14:0, readers in bits 29:15
-  wire        link_hold = walk_active_q || splice_valid || refill_urgent;
+  // A refill holds the clients off whenever it may start, at most one cycle in three, so the
+  // port choice does not wait for the client grants.
+  wire        refill_take = !walk_active_q && !splice_valid && refill_ok;
+  wire        link_hold = walk_active_q || splice_valid || refill_ok;
   wire [29:0] link_gnt;
   wire [29:0] link_pick_q;
 
@@ -115,36 +116,35 @@ module icn_bqm_alloc #(
   assign link_wr_gnt = link_gnt[14:0];
   assign link_rd_gnt = link_gnt[29:15];
 
-  reg     [ICN_CELL_W-1:0] client_cell;
-  reg     [ICN_CELL_W-1:0] client_next;
-  integer                  client_idx;
+  wire [ICN_CELL_W-1:0] client_cell;
+  wire [ICN_CELL_W-1:0] client_next;
 
-  always @(*) begin
-    client_cell = {ICN_CELL_W{1'b0}};
-    client_next = {ICN_CELL_W{1'b0}};
-    for (client_idx = 0; client_idx < 15; client_idx = client_idx + 1) begin
-      if (link_pick_q[client_idx]) begin
-        client_cell = client_cell | link_wr_cell[11*client_idx+:11];
-        client_next = client_next | link_wr_next[11*client_idx+:11];
-      end
-      if (link_pick_q[15+client_idx]) client_cell = client_cell | link_rd_cell[11*client_idx+:11];
-    end
-  end
+  icn_bqm_sel #(
+      .N(30),
+      .W(ICN_CELL_W)
+  ) u_sel_cell (
+      .sel (link_pick_q),
+      .data({link_rd_cell, link_wr_cell}),
+      .out (client_cell)
+  );
+
+  icn_bqm_sel #(
+      .N(15),
+      .W(ICN_CELL_W)
+  ) u_sel_next (
+      .sel (link_pick_q[14:0]),
+      .data(link_wr_next),
+      .out (client_next)
+  );
 
   // Port select
   wire                  client_take = |link_gnt;
-  wire                  refill_take = !walk_active_q && !splice_valid && refill_ok && !client_take;
-
-  reg                   sel_valid;
-  reg                   sel_write;
+  wire                  sel_valid = walk_active_q || splice_valid || refill_take || client_take;
+  wire                  sel_write = walk_active_q || splice_valid || (|link_gnt[14:0]);
   reg  [ICN_CELL_W-1:0] sel_addr;
   reg  [ICN_CELL_W-1:0] sel_wdata;
 
   always @(*) begin
-    sel_valid = 1'b1;
-    sel_write = 1'b1;
-    sel_addr  = client_cell;
-    sel_wdata = client_next;
     if (walk_active_q) begin
       sel_addr  = walk_cell_q;
       sel_wdata = walk_cell_q + 1'b1;
@@ -152,12 +152,11 @@ module icn_bqm_alloc #(
       sel_addr  = fl_tail_q;
       sel_wdata = splice_head;
     end else if (refill_take) begin
-      sel_write = 1'b0;
       sel_addr  = fl_head_q;
-    end else if (client_take) begin
-      sel_write = |link_gnt[14:0];
+      sel_wdata = client_next;
     end else begin
-      sel_valid = 1'b0;
+      sel_addr  = client_cell;
+      sel_wdata = client_next;
     end
   end
 
@@ -237,36 +236,45 @@ module icn_bqm_alloc #(
   assign link_rd_next   = out_next_q;
 
   // Head, tail, count and prefetch stack
+  wire [ICN_CELL_W-1:0] fl_head_next = ret_refill_q ? ram_rdata : fl_head_q;
+  wire [ICN_CELL_W-1:0] fl_tail_next = (!walk_active_q && splice_valid) ? splice_tail : fl_tail_q;
+
+  // both sums are ready before the grant is known
+  wire [ICN_CELL_CNT_W-1:0] fl_free_plus = fl_free_q
+      + (splice_valid ? {{(ICN_CELL_CNT_W - 4) {1'b0}}, splice_cells} : {ICN_CELL_CNT_W{1'b0}});
+  wire [ICN_CELL_CNT_W-1:0] fl_free_minus = fl_free_plus - {{(ICN_CELL_CNT_W - 1) {1'b0}}, 1'b1};
+
   integer pf_idx;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fl_head_q     <= {ICN_CELL_W{1'b0}};
       fl_tail_q     <= LAST_CELL;
+      fl_avail_q    <= 1'b0;
       fl_free_q     <= {ICN_CELL_CNT_W{1'b0}};
       pf_count_q    <= {PF_CNT_W{1'b0}};
       refill_busy_q <= 1'b0;
-      for (pf_idx = 0; pf_idx < PF_DEPTH; pf_idx = pf_idx + 1)
-      pf_cell_q[pf_idx] <= {ICN_CELL_W{1'b0}};
+      for (pf_idx = 0; pf_idx < PF_DEPTH; pf_idx = pf_idx + 1) begin
+        pf_cell_q[pf_idx] <= {ICN_CELL_W{1'b0}};
+      end
     end else begin
       if (walk_active_q && (walk_cell_q == LAST_CELL)) fl_free_q <= BUF_CELLS - 1;
-      else
-        fl_free_q <= fl_free_q + (splice_valid ? {{(ICN_CELL_CNT_W - 4) {1'b0}}, splice_cells} :
-            {ICN_CELL_CNT_W{1'b0}}) - {{(ICN_CELL_CNT_W - 1) {1'b0}}, alloc_take};
+      else if (alloc_take) fl_free_q <= fl_free_minus;
+      else fl_free_q <= fl_free_plus;
 
-      if (!walk_active_q && splice_valid) fl_tail_q <= splice_tail;
+      fl_head_q  <= fl_head_next;
+      fl_tail_q  <= fl_tail_next;
+      fl_avail_q <= (fl_head_next != fl_tail_next);
 
       if (refill_take) refill_busy_q <= 1'b1;
       else if (ret_refill_q) refill_busy_q <= 1'b0;
-
-      if (ret_refill_q) fl_head_q <= ram_rdata;
 
       // a pop and a push in one cycle replace the top entry
       if (ret_refill_q && alloc_take) begin
         pf_cell_q[pf_top] <= ret_cell_q;
       end else if (ret_refill_q) begin
         pf_cell_q[pf_count_q[PF_CNT_W-2:0]] <= ret_cell_q;
-        pf_count_q <= pf_count_q + 1'b1;
+        pf_count_q                          <= pf_count_q + 1'b1;
       end else if (alloc_take) begin
         pf_count_q <= pf_count_q - 1'b1;
       end

@@ -1,10 +1,9 @@
 // Packet buffer banks and their arbiter.
-// Cell c lives in bank c / 128, so a buffer address splits into the bank in bits 14:11 and
-// the word index in bits 10:0. One access is granted per cycle: the header pipeline first,
-// then trunk and host clients, then spur clients, each group in round robin. The winner is
-// picked a cycle ahead from requests that are still waiting, which keeps the 31-way choice
-// off the grant path. A read is granted in cycle t, reaches its bank in t+1, is selected in
-// t+2 and is on buf_rdata with its rvalid in t+3.
+// Cell c lives in bank c / 128, so a buffer address splits into the bank in bits 14:11 and the
+// word index in bits 10:0. One access is granted per cycle. The header pipeline, the trunk and
+// host clients, and the spur clients take turns as three groups, each group in round robin, so a
+// trunk client is granted within 18 cycles even while the header pipeline reads back to back.
+// The winner is picked a cycle ahead, and a read granted in cycle t is on buf_rdata in t+3.
 
 module icn_bqm_buffer #(
     parameter BUF_CELLS = 1536
@@ -42,6 +41,11 @@ module icn_bqm_buffer #(
   localparam FAST_N = 6;
   localparam SLOW_N = 24;
 
+  // Group turns, one-hot
+  localparam TURN_HDR = 0;
+  localparam TURN_FAST = 1;
+  localparam TURN_SLOW = 2;
+
   // Client groups
   // fast: writers 12..14 in bits 2:0, readers 12..14 in bits 5:3
   // slow: writers 0..11 in bits 11:0, readers 0..11 in bits 23:12
@@ -51,6 +55,7 @@ module icn_bqm_buffer #(
   reg               arb_hdr_pick_q;
   reg  [FAST_N-1:0] arb_fast_pick_q;
   reg  [SLOW_N-1:0] arb_slow_pick_q;
+  reg  [       2:0] arb_turn_q;
 
   wire              arb_hdr_gnt = arb_hdr_pick_q && hdr_buf_req && enable;
   wire [FAST_N-1:0] arb_fast_gnt = arb_fast_pick_q & arb_fast_req & {FAST_N{enable}};
@@ -61,9 +66,12 @@ module icn_bqm_buffer #(
   assign rd_buf_gnt  = {arb_fast_gnt[5:3], arb_slow_gnt[23:12]};
 
   // Next pick
-  // The header pipeline stays eligible while it requests, so its reads can run back to back.
-  wire [FAST_N-1:0] arb_fast_wait = arb_fast_req & ~arb_fast_gnt;
-  wire [SLOW_N-1:0] arb_slow_wait = arb_slow_req & ~arb_slow_gnt;
+  // A picked client holds its request until the grant, so the current pick is left out of the
+  // next one without waiting for the grant. The header pipeline stays eligible while it
+  // requests, so alone it reads back to back, and its last read leaves one picked slot unused.
+  wire              arb_hdr_wait = hdr_buf_req;
+  wire [FAST_N-1:0] arb_fast_wait = arb_fast_req & ~arb_fast_pick_q;
+  wire [SLOW_N-1:0] arb_slow_wait = arb_slow_req & ~arb_slow_pick_q;
   wire [FAST_N-1:0] arb_fast_next;
   wire [SLOW_N-1:0] arb_slow_next;
 
@@ -87,41 +95,61 @@ module icn_bqm_buffer #(
       .pick (arb_slow_next)
   );
 
+  // groups in the order header, fast, slow, starting at the turn
+  wire arb_any_hdr = arb_hdr_wait;
+  wire arb_any_fast = |arb_fast_wait;
+  wire arb_any_slow = |arb_slow_wait;
+
+  wire arb_choose_hdr = arb_any_hdr && (arb_turn_q[TURN_HDR]
+      || (arb_turn_q[TURN_FAST] && !arb_any_fast && !arb_any_slow)
+      || (arb_turn_q[TURN_SLOW] && !arb_any_slow));
+  wire arb_choose_fast = arb_any_fast && (arb_turn_q[TURN_FAST]
+      || (arb_turn_q[TURN_SLOW] && !arb_any_slow && !arb_any_hdr)
+      || (arb_turn_q[TURN_HDR] && !arb_any_hdr));
+  wire arb_choose_slow = arb_any_slow && (arb_turn_q[TURN_SLOW]
+      || (arb_turn_q[TURN_HDR] && !arb_any_hdr && !arb_any_fast)
+      || (arb_turn_q[TURN_FAST] && !arb_any_fast));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arb_hdr_pick_q  <= 1'b0;
       arb_fast_pick_q <= {FAST_N{1'b0}};
       arb_slow_pick_q <= {SLOW_N{1'b0}};
+      arb_turn_q      <= 3'b001;
     end else begin
-      arb_hdr_pick_q  <= hdr_buf_req;
-      arb_fast_pick_q <= hdr_buf_req ? {FAST_N{1'b0}} : arb_fast_next;
-      arb_slow_pick_q <= (hdr_buf_req || (|arb_fast_wait)) ? {SLOW_N{1'b0}} : arb_slow_next;
+      arb_hdr_pick_q  <= arb_choose_hdr;
+      arb_fast_pick_q <= arb_choose_fast ? arb_fast_next : {FAST_N{1'b0}};
+      arb_slow_pick_q <= arb_choose_slow ? arb_slow_next : {SLOW_N{1'b0}};
+      if (arb_choose_hdr) arb_turn_q <= 3'b010;
+      else if (arb_choose_fast) arb_turn_q <= 3'b100;
+      else if (arb_choose_slow) arb_turn_q <= 3'b001;
     end
   end
 
   // Access select, driven by the registered pick
-  reg     [ICN_BUF_ADDR_W-1:0] sel_addr;
-  reg     [    ICN_WORD_W-1:0] sel_wdata;
-  integer                      sel_idx;
+  // clients: writers in bits 14:0, readers in bits 29:15, header pipeline in bit 30
+  wire [              14:0] sel_wr_pick = {arb_fast_pick_q[2:0], arb_slow_pick_q[11:0]};
+  wire [              14:0] sel_rd_pick = {arb_fast_pick_q[5:3], arb_slow_pick_q[23:12]};
+  wire [ICN_BUF_ADDR_W-1:0] sel_addr;
+  wire [    ICN_WORD_W-1:0] sel_wdata;
 
-  always @(*) begin
-    sel_addr  = arb_hdr_pick_q ? hdr_buf_addr : {ICN_BUF_ADDR_W{1'b0}};
-    sel_wdata = {ICN_WORD_W{1'b0}};
-    for (sel_idx = 0; sel_idx < 3; sel_idx = sel_idx + 1) begin
-      if (arb_fast_pick_q[sel_idx]) begin
-        sel_addr  = sel_addr | wr_buf_addr[15*(12+sel_idx)+:15];
-        sel_wdata = sel_wdata | wr_buf_wdata[64*(12+sel_idx)+:64];
-      end
-      if (arb_fast_pick_q[3+sel_idx]) sel_addr = sel_addr | rd_buf_addr[15*(12+sel_idx)+:15];
-    end
-    for (sel_idx = 0; sel_idx < 12; sel_idx = sel_idx + 1) begin
-      if (arb_slow_pick_q[sel_idx]) begin
-        sel_addr  = sel_addr | wr_buf_addr[15*sel_idx+:15];
-        sel_wdata = sel_wdata | wr_buf_wdata[64*sel_idx+:64];
-      end
-      if (arb_slow_pick_q[12+sel_idx]) sel_addr = sel_addr | rd_buf_addr[15*sel_idx+:15];
-    end
-  end
+  icn_bqm_sel #(
+      .N(31),
+      .W(ICN_BUF_ADDR_W)
+  ) u_sel_addr (
+      .sel ({arb_hdr_pick_q, sel_rd_pick, sel_wr_pick}),
+      .data({hdr_buf_addr, rd_buf_addr, wr_buf_addr}),
+      .out (sel_addr)
+  );
+
+  icn_bqm_sel #(
+      .N(15),
+      .W(ICN_WORD_W)
+  ) u_sel_wdata (
+      .sel (sel_wr_pick),
+      .data(wr_buf_wdata),
+      .out (sel_wdata)
+  );
 
   wire                  sel_valid = arb_hdr_gnt || (|arb_fast_gnt) || (|arb_slow_gnt);
   wire                  sel_write = (|arb_fast_gnt[2:0]) || (|arb_slow_gnt[11:0]);

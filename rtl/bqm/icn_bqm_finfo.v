@@ -58,15 +58,16 @@ module icn_bqm_finfo (
   assign fe_fi_gnt    = fi_gnt[1];
   assign rd_fi_gnt    = fi_gnt[16:2];
 
-  reg     [ICN_CELL_W-1:0] client_cell;
-  integer                  client_idx;
+  wire [ICN_CELL_W-1:0] client_cell;
 
-  always @(*) begin
-    client_cell = fi_pick_q[0] ? fi_hdr_cell : {ICN_CELL_W{1'b0}};
-    if (fi_pick_q[1]) client_cell = client_cell | fe_fi_cell;
-    for (client_idx = 0; client_idx < 15; client_idx = client_idx + 1)
-    if (fi_pick_q[2+client_idx]) client_cell = client_cell | rd_fi_cell[11*client_idx+:11];
-  end
+  icn_bqm_sel #(
+      .N(17),
+      .W(ICN_CELL_W)
+  ) u_sel_cell (
+      .sel (fi_pick_q),
+      .data({rd_fi_cell, fe_fi_cell, fi_hdr_cell}),
+      .out (client_cell)
+  );
 
   // Access stage
   reg                   acc_hdr_en_q;

@@ -1,6 +1,6 @@
-// Registered request pick: the winner is chosen a cycle ahead from requests still waiting,
-// and the grant is that pick ANDed with its live request. A requester served in one cycle
-// can be served again two cycles later at the earliest.
+// Registered request pick: the winner is chosen a cycle ahead and granted with its live request.
+// The next pick leaves out the current one, so it never waits for the grant, and a requester is
+// served at most every other cycle.
 
 module icn_bqm_pick #(
     parameter N = 4
@@ -23,7 +23,7 @@ module icn_bqm_pick #(
   ) u_rr (
       .clk  (clk),
       .rst_n(rst_n),
-      .req  (req & ~gnt),
+      .req  (req & ~pick_q),
       .taken(gnt),
       .pick (pick_next)
   );

@@ -1,11 +1,9 @@
 // Queue manager pipeline.
-// One operation a cycle (enqueue to one queue, dequeue, flush dequeue, release or free)
-// is issued in S0, reads queue state in S1, touches the descriptor and reference-count RAMs
-// in S2 and writes queue state in S3. An operation is held in S0 while another one on the
-// same queue is in S1 or S2, so queue state needs no forwarding. Reference counts are read
-// in S1 and written in S2, and the write of the previous cycle is forwarded, so two releases
-// of one frame back to back see each other and the frame is spliced exactly once. The
-// counts are packed 16 to a RAM row, so each update rewrites its whole row.
+// One operation a cycle (an enqueue to one queue, a dequeue, a flush dequeue, a release or a
+// free) is issued in S0, reads queue state, its frame record and reference counts in S1, uses the
+// descriptor RAMs and rewrites reference counts in S2, writes the queue list and frame count in
+// S3 and the cell count in S4. An operation waits in S0 while another one on the same queue is
+// in S1 to S3, so queue state needs no forwarding.
 
 module icn_bqm_qm (
     input wire clk,
@@ -77,410 +75,210 @@ module icn_bqm_qm (
   `include "icn_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NQ = ICN_NUM_QUEUES;
   localparam QW = ICN_QUEUE_W;
   localparam CW = ICN_CELL_W;
   localparam NW = ICN_CELL_CNT_W;
   localparam NCW = 4;
-
-  localparam [2:0] OP_ENQ = 3'd0;
-  localparam [2:0] OP_DEQ = 3'd1;
-  localparam [2:0] OP_FLUSH = 3'd2;
-  localparam [2:0] OP_REL = 3'd3;
-  localparam [2:0] OP_FREE = 3'd4;
-
   localparam FLUSH_FIFO_DEPTH = 4;
 
-  // reference count rows
-  localparam ROW_W = CW - NCW;
-  localparam REF_ROWS = 1 << ROW_W;
-  localparam ROW_BITS = NCW << NCW;
+  // S0: issue
+  wire s1_enq_q;
+  wire s1_deq_q;
+  wire s1_flush_q;
+  wire s1_rel_q;
+  wire s1_free_q;
+  wire [QW-1:0] s1_queue_q;
+  wire [ICN_PORT_W-1:0] s1_port_q;
+  wire [CW-1:0] s1_cell_q;
+  wire [CW-1:0] s1_tail_q;
+  wire [NCW-1:0] s1_ncells_q;
+  wire [NCW-1:0] s1_refs_q;
+  wire [ICN_LEN_W-1:0] s1_len_q;
+  wire s1_first_q;
+  wire [ICN_DESC_W-1:0] s1_desc_q;
 
-  // Queue state
-  reg  [        CW-1:0] q_head_q                                          [0:NQ-1];
-  reg  [        CW-1:0] q_tail_q                                          [0:NQ-1];
-  reg  [        NW-1:0] q_frames_q                                        [0:NQ-1];
-  reg  [        NW-1:0] q_cells_q                                         [0:NQ-1];
-  reg  [        NQ-1:0] q_nonempty_q;
+  reg s2_enq_q;
+  reg s2_deq_q;
+  reg s2_flush_q;
+  reg [QW-1:0] s2_queue_q;
+  reg s3_enq_q;
+  reg s3_deq_q;
+  reg s3_flush_q;
+  reg [QW-1:0] s3_queue_q;
 
-  // Pipeline registers
-  reg                   s1_valid_q;
-  reg  [           2:0] s1_op_q;
-  reg  [        QW-1:0] s1_queue_q;
-  reg  [ICN_PORT_W-1:0] s1_port_q;
-  reg  [        CW-1:0] s1_cell_q;
-  reg  [        CW-1:0] s1_tail_q;
-  reg  [       NCW-1:0] s1_ncells_q;
-  reg  [       NCW-1:0] s1_refs_q;
-  reg  [ ICN_LEN_W-1:0] s1_len_q;
-  reg                   s1_first_q;
-  reg  [ICN_DESC_W-1:0] s1_desc_q;
+  wire holder_busy;
+  wire frel_valid;
+  wire [CW-1:0] frel_cell;
+  wire frel_pop;
+  wire flush_issue;
+  wire flush_room;
 
-  reg                   s2_valid_q;
-  reg  [           2:0] s2_op_q;
-  reg  [        QW-1:0] s2_queue_q;
+  // queues with an operation in S1 to S3; S2 and S3 dequeues include flush dequeues
+  wire [2:0] busy_valid = {
+    s3_enq_q || s3_deq_q, s2_enq_q || s2_deq_q, s1_enq_q || s1_deq_q || s1_flush_q
+  };
+  wire [3*QW-1:0] busy_queue = {s3_queue_q, s2_queue_q, s1_queue_q};
+
+  icn_bqm_qm_issue u_issue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (enable),
+      .enq_valid       (enq_valid),
+      .enq_ready       (enq_ready),
+      .enq_head        (enq_head),
+      .enq_tail        (enq_tail),
+      .enq_len         (enq_len),
+      .enq_class       (enq_class),
+      .enq_mask        (enq_mask),
+      .adm_accept_count(adm_accept_count),
+      .free_valid      (free_valid),
+      .free_ready      (free_ready),
+      .free_head       (free_head),
+      .free_tail       (free_tail),
+      .free_cells      (free_cells),
+      .deq_valid       (deq_valid),
+      .deq_class       (deq_class),
+      .deq_ready       (deq_ready),
+      .rel_valid       (rel_valid),
+      .rel_head        (rel_head),
+      .rel_ready       (rel_ready),
+      .flush_port      (flush_port),
+      .q_nonempty      (q_nonempty),
+      .flush_room      (flush_room),
+      .frel_valid      (frel_valid),
+      .frel_cell       (frel_cell),
+      .frel_pop        (frel_pop),
+      .flush_issue     (flush_issue),
+      .busy_valid      (busy_valid),
+      .busy_queue      (busy_queue),
+      .desc_avail      (desc_avail),
+      .desc_pop_desc   (desc_pop_desc),
+      .desc_pop        (desc_pop),
+      .desc_reserve_sub(desc_reserve_sub),
+      .holder_busy     (holder_busy),
+      .s1_enq_q        (s1_enq_q),
+      .s1_deq_q        (s1_deq_q),
+      .s1_flush_q      (s1_flush_q),
+      .s1_rel_q        (s1_rel_q),
+      .s1_free_q       (s1_free_q),
+      .s1_queue_q      (s1_queue_q),
+      .s1_port_q       (s1_port_q),
+      .s1_cell_q       (s1_cell_q),
+      .s1_tail_q       (s1_tail_q),
+      .s1_ncells_q     (s1_ncells_q),
+      .s1_refs_q       (s1_refs_q),
+      .s1_len_q        (s1_len_q),
+      .s1_first_q      (s1_first_q),
+      .s1_desc_q       (s1_desc_q)
+  );
+
+  // S1: queue state, frame record and reference count reads
+  reg                   s2_rel_q;
+  reg                   s2_free_q;
+  reg                   s2_first_q;
   reg  [ICN_PORT_W-1:0] s2_port_q;
   reg  [        CW-1:0] s2_cell_q;
   reg  [        CW-1:0] s2_tail_q;
   reg  [       NCW-1:0] s2_ncells_q;
   reg  [       NCW-1:0] s2_refs_q;
   reg  [ ICN_LEN_W-1:0] s2_len_q;
-  reg                   s2_first_q;
   reg  [ICN_DESC_W-1:0] s2_desc_q;
-  reg  [        CW-1:0] s2_qhead_q;
-  reg  [        CW-1:0] s2_qtail_q;
-  reg  [        NW-1:0] s2_qframes_q;
-  reg  [        NW-1:0] s2_qcells_q;
+  wire [        CW-1:0] s2_qhead;
+  wire [        CW-1:0] s2_qtail;
+  wire [        NW-1:0] s2_qframes;
+  wire [        NW-1:0] s2_qcells;
 
-  reg                   s3_valid_q;
-  reg  [           2:0] s3_op_q;
-  reg  [        QW-1:0] s3_queue_q;
-  reg  [ICN_PORT_W-1:0] s3_port_q;
-  reg                   s3_empty_q;
+  // S3 and S4 writes of the queue state
+  reg                   s3_hit_q;
+  reg  [        CW-1:0] s3_new_head_q;
   reg  [ICN_DESC_W-1:0] s3_desc_q;
-  reg  [        CW-1:0] s3_qhead_q;
-  reg  [        NW-1:0] s3_qframes_q;
-  reg  [        NW-1:0] s3_qcells_q;
-
-  wire                  s1_on_queue = s1_valid_q && (s1_op_q <= OP_FLUSH);
-  wire                  s2_on_queue = s2_valid_q && (s2_op_q <= OP_FLUSH);
-
-  function queue_busy;
-    input [QW-1:0] queue;
-    begin
-      queue_busy = (s1_on_queue && (s1_queue_q == queue)) || (s2_on_queue && (s2_queue_q == queue));
-    end
-  endfunction
-
-  // Request slots for readers
-  reg [           14:0] rel_slot_valid_q;
-  reg [         CW-1:0] rel_slot_head_q  [0:14];
-  reg [           14:0] deq_slot_valid_q;
-  reg [ICN_CLASS_W-1:0] deq_slot_class_q [0:14];
-
-  assign rel_ready = ~rel_slot_valid_q & {15{enable}};
-  assign deq_ready = ~deq_slot_valid_q & {15{enable}};
-
-  // Enqueue holder
-  reg                   enq_hold_q;
-  reg [         CW-1:0] enq_head_q;
-  reg [         CW-1:0] enq_tail_q;
-  reg [  ICN_LEN_W-1:0] enq_len_q;
-  reg [ICN_CLASS_W-1:0] enq_class_q;
-  reg [ ICN_MASK_W-1:0] enq_mask_q;
-  reg [        NCW-1:0] enq_ncells_q;
-  reg [        NCW-1:0] enq_refs_q;
-  reg                   enq_first_q;
-
-  assign enq_ready = enable && !enq_hold_q;
-  wire              enq_take = enq_valid && enq_ready;
-
-  reg     [NCW-1:0] enq_mask_count;
-  integer           count_idx;
-  always @(*) begin
-    enq_mask_count = {NCW{1'b0}};
-    for (count_idx = 0; count_idx < ICN_MASK_W; count_idx = count_idx + 1)
-    enq_mask_count = enq_mask_count + {{(NCW - 1) {1'b0}}, enq_mask[count_idx]};
-  end
-
-  // cells of an enqueued frame, ceil(len / 128)
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ICN_LEN_W-1:0] enq_len_round = enq_len + 11'd127;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign desc_reserve_sub = enq_take ? adm_accept_count - enq_mask_count : {NCW{1'b0}};
-
-  // Free holder
-  reg           free_hold_q;
-  reg [ CW-1:0] free_head_q;
-  reg [ CW-1:0] free_tail_q;
-  reg [NCW-1:0] free_ncells_q;
-
-  assign free_ready = enable && !free_hold_q;
-
-  // Flush FIFOs: release of each flushed frame and its counter event
-  wire    [           2:0] frel_count;
-  wire                     frel_valid;
-  wire    [        CW-1:0] frel_cell;
-  wire    [           2:0] fmib_count;
-  reg     [           1:0] flush_in_flight;
-
-  // Flushes are issued only with room in both FIFOs, so their ready outputs are checked by
-  // assertions and not used here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                     frel_wr_ready;
-  wire                     fmib_wr_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // S0 candidates
-  wire    [ICN_PORT_W-1:0] enq_port;
-  reg     [ICN_PORT_W-1:0] enq_port_r;
-  integer                  port_idx;
-  always @(*) begin
-    enq_port_r = {ICN_PORT_W{1'b0}};
-    for (port_idx = ICN_MASK_W - 1; port_idx >= 0; port_idx = port_idx - 1)
-    if (enq_mask_q[port_idx]) enq_port_r = port_idx[ICN_PORT_W-1:0];
-  end
-  assign enq_port = enq_port_r;
-  wire [QW-1:0] enq_queue = {enq_port, enq_class_q};
-
-  wire cand_enq_free = enq_hold_q && (enq_mask_q == {ICN_MASK_W{1'b0}});
-  wire cand_enq = enq_hold_q && (enq_mask_q != {ICN_MASK_W{1'b0}}) && desc_avail && !queue_busy(
-      enq_queue
-  );
-  wire cand_free = free_hold_q;
-
-  // releases: reader slots in bits 14:0, flush FIFO in bit 15
-  wire [15:0] rel_req = {frel_valid, rel_slot_valid_q};
-  wire [15:0] rel_pick;
-  wire [15:0] rel_taken;
-  wire cand_rel = |rel_req;
-
-  icn_bqm_rr #(
-      .N(16)
-  ) u_rel_rr (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (rel_req),
-      .taken(rel_taken),
-      .pick (rel_pick)
-  );
-
-  reg     [CW-1:0] rel_cell;
-  integer          rel_idx;
-  always @(*) begin
-    rel_cell = rel_pick[15] ? frel_cell : {CW{1'b0}};
-    for (rel_idx = 0; rel_idx < 15; rel_idx = rel_idx + 1)
-    if (rel_pick[rel_idx]) rel_cell = rel_cell | rel_slot_head_q[rel_idx];
-  end
-
-  // dequeues
-  reg [14:0] deq_ok;
-  integer    deq_idx;
-  always @(*) begin
-    for (deq_idx = 0; deq_idx < 15; deq_idx = deq_idx + 1)
-    deq_ok[deq_idx] = deq_slot_valid_q[deq_idx] &&
-        !queue_busy({deq_idx[ICN_PORT_W-1:0], deq_slot_class_q[deq_idx]});
-  end
-
-  wire [14:0] deq_pick;
-  wire [14:0] deq_taken;
-  wire        cand_deq = |deq_ok;
-
-  icn_bqm_rr #(
-      .N(15)
-  ) u_deq_rr (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .req  (deq_ok),
-      .taken(deq_taken),
-      .pick (deq_pick)
-  );
-
-  reg [ ICN_PORT_W-1:0] deq_port;
-  reg [ICN_CLASS_W-1:0] deq_pick_class;
-  integer               pick_idx;
-  always @(*) begin
-    deq_port = {ICN_PORT_W{1'b0}};
-    deq_pick_class = {ICN_CLASS_W{1'b0}};
-    for (pick_idx = 0; pick_idx < 15; pick_idx = pick_idx + 1)
-    if (deq_pick[pick_idx]) begin
-      deq_port = pick_idx[ICN_PORT_W-1:0];
-      deq_pick_class = deq_slot_class_q[pick_idx];
-    end
-  end
-
-  // flushes: one queue picked a cycle ahead
-  reg flush_pick_valid_q;
-  reg [QW-1:0] flush_pick_queue_q;
-  wire cand_flush = flush_pick_valid_q && !queue_busy(
-      flush_pick_queue_q
-  ) && flush_port[flush_pick_queue_q[QW-1:ICN_CLASS_W]] &&
-      ({1'b0, fmib_count} + {2'b00, flush_in_flight} < FLUSH_FIFO_DEPTH) &&
-      ({1'b0, frel_count} + {2'b00, flush_in_flight} < FLUSH_FIFO_DEPTH);
-
-  reg [NQ-1:0] flush_cand;
-  reg flush_next_valid;
-  reg [QW-1:0] flush_next_queue;
-  integer flush_idx;
-  always @(*) begin
-    for (flush_idx = 0; flush_idx < NQ; flush_idx = flush_idx + 1)
-    flush_cand[flush_idx] = q_nonempty_q[flush_idx] && flush_port[flush_idx/ICN_NUM_CLASSES]
-          && !(flush_pick_valid_q && (flush_pick_queue_q == flush_idx[QW-1:0]));
-    flush_next_valid = 1'b0;
-    flush_next_queue = {QW{1'b0}};
-    for (flush_idx = NQ - 1; flush_idx >= 0; flush_idx = flush_idx - 1)
-    if (flush_cand[flush_idx]) begin
-      flush_next_valid = 1'b1;
-      flush_next_queue = flush_idx[QW-1:0];
-    end
-  end
-
-  // S0 issue, releases first
-  wire issue_rel = enable && cand_rel;
-  wire issue_enq_free = enable && !cand_rel && cand_enq_free;
-  wire issue_enq = enable && !cand_rel && cand_enq;
-  wire issue_free = enable && !cand_rel && !cand_enq_free && !cand_enq && cand_free;
-  wire issue_deq = enable && !cand_rel && !cand_enq_free && !cand_enq && !cand_free && cand_deq;
-  wire issue_flush = enable && !cand_rel && !cand_enq_free && !cand_enq && !cand_free
-      && !cand_deq && cand_flush;
-
-  assign rel_taken = issue_rel ? rel_pick : 16'd0;
-  assign deq_taken = issue_deq ? deq_pick : 15'd0;
-  assign desc_pop  = issue_enq;
-
-  wire frel_pop = issue_rel && rel_pick[15];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-      s1_op_q    <= OP_ENQ;
-    end else begin
-      s1_valid_q <= issue_rel || issue_enq_free || issue_enq || issue_free || issue_deq
-          || issue_flush;
-      if (issue_rel) s1_op_q <= OP_REL;
-      else if (issue_enq_free || issue_free) s1_op_q <= OP_FREE;
-      else if (issue_enq) s1_op_q <= OP_ENQ;
-      else if (issue_deq) s1_op_q <= OP_DEQ;
-      else s1_op_q <= OP_FLUSH;
-    end
-  end
-
-  always @(posedge clk) begin
-    s1_queue_q  <= issue_enq ? enq_queue : issue_deq ? {deq_port, deq_pick_class} :
-        flush_pick_queue_q;
-    s1_port_q <= issue_deq ? deq_port : flush_pick_queue_q[QW-1:ICN_CLASS_W];
-    s1_cell_q <= issue_rel ? rel_cell : issue_free ? free_head_q : enq_head_q;
-    s1_tail_q <= issue_free ? free_tail_q : enq_tail_q;
-    s1_ncells_q <= issue_free ? free_ncells_q : enq_ncells_q;
-    s1_refs_q <= enq_refs_q;
-    s1_len_q <= enq_len_q;
-    s1_first_q <= enq_first_q;
-    s1_desc_q <= desc_pop_desc;
-  end
-
-  // Holders and slots
-  integer slot_idx;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      enq_hold_q       <= 1'b0;
-      enq_mask_q       <= {ICN_MASK_W{1'b0}};
-      enq_first_q      <= 1'b0;
-      free_hold_q      <= 1'b0;
-      rel_slot_valid_q <= 15'd0;
-      deq_slot_valid_q <= 15'd0;
-      for (slot_idx = 0; slot_idx < 15; slot_idx = slot_idx + 1) begin
-        rel_slot_head_q[slot_idx]  <= {CW{1'b0}};
-        deq_slot_class_q[slot_idx] <= {ICN_CLASS_W{1'b0}};
-      end
-    end else begin
-      if (enq_take) begin
-        enq_hold_q  <= 1'b1;
-        enq_mask_q  <= enq_mask;
-        enq_first_q <= 1'b1;
-      end else if (issue_enq_free) begin
-        enq_hold_q <= 1'b0;
-      end else if (issue_enq) begin
-        enq_mask_q  <= enq_mask_q & ~(15'd1 << enq_port);
-        enq_first_q <= 1'b0;
-        if ((enq_mask_q & ~(15'd1 << enq_port)) == {ICN_MASK_W{1'b0}}) enq_hold_q <= 1'b0;
-      end
-
-      if (free_valid && free_ready) free_hold_q <= 1'b1;
-      else if (issue_free) free_hold_q <= 1'b0;
-
-      for (slot_idx = 0; slot_idx < 15; slot_idx = slot_idx + 1) begin
-        if (rel_valid[slot_idx] && rel_ready[slot_idx]) begin
-          rel_slot_valid_q[slot_idx] <= 1'b1;
-          rel_slot_head_q[slot_idx]  <= rel_head[11*slot_idx+:11];
-        end else if (rel_taken[slot_idx]) begin
-          rel_slot_valid_q[slot_idx] <= 1'b0;
-        end
-        if (deq_valid[slot_idx] && deq_ready[slot_idx]) begin
-          deq_slot_valid_q[slot_idx] <= 1'b1;
-          deq_slot_class_q[slot_idx] <= deq_class[3*slot_idx+:3];
-        end else if (deq_taken[slot_idx]) begin
-          deq_slot_valid_q[slot_idx] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (enq_take) begin
-      enq_head_q   <= enq_head;
-      enq_tail_q   <= enq_tail;
-      enq_len_q    <= enq_len;
-      enq_class_q  <= enq_class;
-      enq_ncells_q <= enq_len_round[ICN_LEN_W-1:7];
-      enq_refs_q   <= enq_mask_count;
-    end
-    if (free_valid && free_ready) begin
-      free_head_q   <= free_head;
-      free_tail_q   <= free_tail;
-      free_ncells_q <= free_cells;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_pick_valid_q <= 1'b0;
-      flush_pick_queue_q <= {QW{1'b0}};
-    end else begin
-      flush_pick_valid_q <= flush_next_valid;
-      flush_pick_queue_q <= flush_next_queue;
-    end
-  end
-
-  // S1: queue state read, frame RAM and reference count read
-  wire [CW+NCW-1:0] frame_rdata;
-
-  icn_ram_sp #(
-      .DEPTH (2048),
-      .WIDTH (CW + NCW),
-      .ADDR_W(CW)
-  ) u_frame_ram (
-      .clk  (clk),
-      .en   (s1_valid_q && ((s1_op_q == OP_REL) || ((s1_op_q == OP_ENQ) && s1_first_q))),
-      .we   (s1_op_q == OP_ENQ),
-      .addr (s1_cell_q),
-      .wdata({s1_ncells_q, s1_tail_q}),
-      .rdata(frame_rdata)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s2_valid_q <= 1'b0;
-      s2_op_q    <= OP_ENQ;
-    end else begin
-      s2_valid_q <= s1_valid_q;
-      s2_op_q    <= s1_op_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    s2_queue_q   <= s1_queue_q;
-    s2_port_q    <= s1_port_q;
-    s2_cell_q    <= s1_cell_q;
-    s2_tail_q    <= s1_tail_q;
-    s2_ncells_q  <= s1_ncells_q;
-    s2_refs_q    <= s1_refs_q;
-    s2_len_q     <= s1_len_q;
-    s2_first_q   <= s1_first_q;
-    s2_desc_q    <= s1_desc_q;
-    s2_qhead_q   <= q_head_q[s1_queue_q];
-    s2_qtail_q   <= q_tail_q[s1_queue_q];
-    s2_qframes_q <= q_frames_q[s1_queue_q];
-    s2_qcells_q  <= q_cells_q[s1_queue_q];
-  end
-
-  // S2: descriptors and reference counts
-  wire s2_enq = s2_valid_q && (s2_op_q == OP_ENQ);
-  wire s2_deq = s2_valid_q && ((s2_op_q == OP_DEQ) || (s2_op_q == OP_FLUSH));
-  wire s2_rel = s2_valid_q && (s2_op_q == OP_REL);
-  wire s2_free = s2_valid_q && (s2_op_q == OP_FREE);
-  wire s2_qempty = (s2_qframes_q == {NW{1'b0}});
-
+  reg  [        NW-1:0] s3_frames_q;
+  reg                   s3_nonempty_q;
   wire [ICN_DESC_W-1:0] dnext_rdata;
+  reg                   s4_cells_wr_q;
+  reg  [        QW-1:0] s4_queue_q;
+  reg  [        NW-1:0] s4_cells_q;
+  reg  [       NCW-1:0] s4_less_q;
+
+  icn_bqm_qm_state u_state (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rd_queue     (s1_queue_q),
+      .rd_head_q    (s2_qhead),
+      .rd_tail_q    (s2_qtail),
+      .rd_frames_q  (s2_qframes),
+      .rd_cells_q   (s2_qcells),
+      .list_wr      (s3_enq_q || s3_hit_q),
+      .list_wr_tail (s3_enq_q),
+      .list_queue   (s3_queue_q),
+      .list_head    (s3_enq_q ? s3_new_head_q : dnext_rdata),
+      .list_tail    (s3_desc_q),
+      .list_frames  (s3_frames_q),
+      .list_nonempty(s3_nonempty_q),
+      .cells_wr     (s4_cells_wr_q),
+      .cells_queue  (s4_queue_q),
+      .cells_value  (s4_cells_q - {{(NW - NCW) {1'b0}}, s4_less_q}),
+      .q_nonempty   (q_nonempty),
+      .q_frames     (q_frames),
+      .q_cells      (q_cells)
+  );
+
+  wire [ CW-1:0] s2_frame_tail;
+  wire [NCW-1:0] s2_frame_ncells;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NCW-1:0] s2_refs_now;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire           s2_rel_last;
+
+  icn_bqm_qm_refs u_refs (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s1_rel         (s1_rel_q),
+      .s1_enq_first   (s1_enq_q && s1_first_q),
+      .s1_cell        (s1_cell_q),
+      .s1_tail        (s1_tail_q),
+      .s1_ncells      (s1_ncells_q),
+      .s2_rel         (s2_rel_q),
+      .s2_enq_first   (s2_enq_q && s2_first_q),
+      .s2_cell        (s2_cell_q),
+      .s2_refs        (s2_refs_q),
+      .s2_frame_tail  (s2_frame_tail),
+      .s2_frame_ncells(s2_frame_ncells),
+      .s2_refs_now    (s2_refs_now),
+      .s2_rel_last    (s2_rel_last)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_enq_q   <= 1'b0;
+      s2_deq_q   <= 1'b0;
+      s2_flush_q <= 1'b0;
+      s2_rel_q   <= 1'b0;
+      s2_free_q  <= 1'b0;
+      s2_first_q <= 1'b0;
+    end else begin
+      s2_enq_q   <= s1_enq_q;
+      s2_deq_q   <= s1_deq_q || s1_flush_q;
+      s2_flush_q <= s1_flush_q;
+      s2_rel_q   <= s1_rel_q;
+      s2_free_q  <= s1_free_q;
+      s2_first_q <= s1_first_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_queue_q  <= s1_queue_q;
+    s2_port_q   <= s1_port_q;
+    s2_cell_q   <= s1_cell_q;
+    s2_tail_q   <= s1_tail_q;
+    s2_ncells_q <= s1_ncells_q;
+    s2_refs_q   <= s1_refs_q;
+    s2_len_q    <= s1_len_q;
+    s2_desc_q   <= s1_desc_q;
+  end
+
+  // S2: descriptor RAMs
+  wire              s2_qempty = (s2_qframes == {NW{1'b0}});
   wire [CW+NCW-1:0] ddata_rdata;
 
   icn_ram_sp #(
@@ -489,9 +287,9 @@ module icn_bqm_qm (
       .ADDR_W(ICN_DESC_W)
   ) u_desc_next_ram (
       .clk  (clk),
-      .en   ((s2_enq && !s2_qempty) || (s2_deq && !s2_qempty)),
-      .we   (s2_enq),
-      .addr (s2_enq ? s2_qtail_q : s2_qhead_q),
+      .en   ((s2_enq_q || s2_deq_q) && !s2_qempty),
+      .we   (s2_enq_q),
+      .addr (s2_enq_q ? s2_qtail : s2_qhead),
       .wdata(s2_desc_q),
       .rdata(dnext_rdata)
   );
@@ -502,62 +300,14 @@ module icn_bqm_qm (
       .ADDR_W(ICN_DESC_W)
   ) u_desc_data_ram (
       .clk  (clk),
-      .en   (s2_enq || (s2_deq && !s2_qempty)),
-      .we   (s2_enq),
-      .addr (s2_enq ? s2_desc_q : s2_qhead_q),
+      .en   (s2_enq_q || (s2_deq_q && !s2_qempty)),
+      .we   (s2_enq_q),
+      .addr (s2_enq_q ? s2_desc_q : s2_qhead),
       .wdata({s2_ncells_q, s2_cell_q}),
       .rdata(ddata_rdata)
   );
 
-  // reference counts, 16 to a row, updated by read-modify-write of the row
-  wire [ROW_W-1:0] s1_refs_row = s1_cell_q[CW-1:NCW];
-  wire [ROW_W-1:0] s2_refs_row = s2_cell_q[CW-1:NCW];
-  wire [NCW-1:0] s2_refs_slot = s2_cell_q[NCW-1:0];
-  wire [ROW_BITS-1:0] refs_row_rdata;
-
-  reg refs_wr_valid_q;
-  reg [ROW_W-1:0] refs_wr_row_q;
-  reg [ROW_BITS-1:0] refs_wr_data_q;
-
-  wire [ROW_BITS-1:0] refs_row_now = (refs_wr_valid_q && (refs_wr_row_q == s2_refs_row)) ?
-      refs_wr_data_q : refs_row_rdata;
-  wire [NCW-1:0] refs_now = refs_row_now[NCW*s2_refs_slot+:NCW];
-  wire [NCW-1:0] refs_dec = refs_now - 1'b1;
-  wire refs_wr = s2_rel || (s2_enq && s2_first_q);
-  wire [NCW-1:0] refs_wr_value = s2_rel ? refs_dec : s2_refs_q;
-  wire rel_last = s2_rel && (refs_dec == {NCW{1'b0}});
-
-  reg [ROW_BITS-1:0] refs_row_new;
-  always @(*) begin
-    refs_row_new = refs_row_now;
-    refs_row_new[NCW*s2_refs_slot+:NCW] = refs_wr_value;
-  end
-
-  icn_ram_1r1w #(
-      .DEPTH (REF_ROWS),
-      .WIDTH (ROW_BITS),
-      .ADDR_W(ROW_W)
-  ) u_refs_ram (
-      .clk    (clk),
-      .wr_en  (refs_wr),
-      .wr_addr(s2_refs_row),
-      .wr_data(refs_row_new),
-      .rd_en  (s1_valid_q && ((s1_op_q == OP_REL) || ((s1_op_q == OP_ENQ) && s1_first_q))),
-      .rd_addr(s1_refs_row),
-      .rd_data(refs_row_rdata)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) refs_wr_valid_q <= 1'b0;
-    else refs_wr_valid_q <= refs_wr;
-  end
-
-  always @(posedge clk) begin
-    refs_wr_row_q  <= s2_refs_row;
-    refs_wr_data_q <= refs_row_new;
-  end
-
-  // splice and length write, registered
+  // Splice and length write, registered
   reg                 splice_valid_q;
   reg [       CW-1:0] splice_head_q;
   reg [       CW-1:0] splice_tail_q;
@@ -571,15 +321,15 @@ module icn_bqm_qm (
       splice_valid_q <= 1'b0;
       len_wr_valid_q <= 1'b0;
     end else begin
-      splice_valid_q <= rel_last || s2_free;
-      len_wr_valid_q <= s2_enq && s2_first_q;
+      splice_valid_q <= s2_rel_last || s2_free_q;
+      len_wr_valid_q <= s2_enq_q && s2_first_q;
     end
   end
 
   always @(posedge clk) begin
     splice_head_q  <= s2_cell_q;
-    splice_tail_q  <= s2_free ? s2_tail_q : frame_rdata[CW-1:0];
-    splice_cells_q <= s2_free ? s2_ncells_q : frame_rdata[CW+NCW-1:CW];
+    splice_tail_q  <= s2_free_q ? s2_tail_q : s2_frame_tail;
+    splice_cells_q <= s2_free_q ? s2_ncells_q : s2_frame_ncells;
     len_wr_cell_q  <= s2_cell_q;
     len_wr_len_q   <= s2_len_q;
   end
@@ -593,68 +343,62 @@ module icn_bqm_qm (
   assign len_wr_len   = len_wr_len_q;
 
   // S2 to S3
-  reg [CW-1:0] s3_new_head_q;
-  reg [NW-1:0] s3_new_cells_q;
+  reg                  s3_answer_q;
+  reg                  s3_free_q;
+  reg                  s3_empty_q;
+  reg [ICN_PORT_W-1:0] s3_port_q;
+  reg [        CW-1:0] s3_qhead_q;
+  reg [        NW-1:0] s3_cells_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_valid_q <= 1'b0;
-      s3_op_q    <= OP_ENQ;
+      s3_enq_q    <= 1'b0;
+      s3_deq_q    <= 1'b0;
+      s3_flush_q  <= 1'b0;
+      s3_answer_q <= 1'b0;
+      s3_free_q   <= 1'b0;
+      s3_hit_q    <= 1'b0;
+      s3_empty_q  <= 1'b0;
     end else begin
-      s3_valid_q <= s2_valid_q && (s2_op_q <= OP_FLUSH);
-      s3_op_q    <= s2_op_q;
+      s3_enq_q    <= s2_enq_q;
+      s3_deq_q    <= s2_deq_q;
+      s3_flush_q  <= s2_flush_q;
+      s3_answer_q <= s2_deq_q && !s2_flush_q;
+      s3_free_q   <= s2_free_q;
+      s3_hit_q    <= s2_deq_q && !s2_qempty;
+      s3_empty_q  <= s2_qempty;
     end
   end
 
   always @(posedge clk) begin
-    s3_queue_q     <= s2_queue_q;
-    s3_port_q      <= s2_port_q;
-    s3_empty_q     <= s2_qempty;
-    s3_desc_q      <= s2_desc_q;
-    s3_qhead_q     <= s2_qhead_q;
-    s3_qframes_q   <= s2_qframes_q;
-    s3_qcells_q    <= s2_qcells_q;
-    s3_new_head_q  <= s2_qempty ? s2_desc_q : s2_qhead_q;
-    s3_new_cells_q <= s2_qcells_q + {{(NW - NCW) {1'b0}}, s2_ncells_q};
+    s3_queue_q    <= s2_queue_q;
+    s3_port_q     <= s2_port_q;
+    s3_desc_q     <= s2_desc_q;
+    s3_qhead_q    <= s2_qhead;
+    s3_new_head_q <= s2_qempty ? s2_desc_q : s2_qhead;
+    s3_frames_q   <= s2_enq_q ? s2_qframes + 1'b1 : s2_qframes - 1'b1;
+    s3_nonempty_q <= s2_enq_q || (s2_qframes != {{(NW - 1) {1'b0}}, 1'b1});
+    s3_cells_q    <= s2_enq_q ? s2_qcells + {{(NW - NCW) {1'b0}}, s2_ncells_q} : s2_qcells;
   end
 
-  // S3: queue state write
-  wire s3_enq = s3_valid_q && (s3_op_q == OP_ENQ);
-  wire s3_deq_any = s3_valid_q && (s3_op_q != OP_ENQ);
-  wire s3_deq_hit = s3_deq_any && !s3_empty_q;
-  wire [CW-1:0] s3_frame_head = ddata_rdata[CW-1:0];
+  // S3: list write (in u_state), descriptor return and answers
+  wire [ CW-1:0] s3_frame_head = ddata_rdata[CW-1:0];
   wire [NCW-1:0] s3_frame_ncells = ddata_rdata[CW+NCW-1:CW];
 
-  integer q_idx;
+  assign desc_push      = s3_hit_q;
+  assign desc_push_desc = s3_qhead_q;
+
+  // the dequeue's cell count leaves the RAM in S3 and is subtracted in S4
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      q_nonempty_q <= {NQ{1'b0}};
-      for (q_idx = 0; q_idx < NQ; q_idx = q_idx + 1) begin
-        q_frames_q[q_idx] <= {NW{1'b0}};
-        q_cells_q[q_idx]  <= {NW{1'b0}};
-      end
-    end else if (s3_enq) begin
-      q_nonempty_q[s3_queue_q] <= 1'b1;
-      q_frames_q[s3_queue_q]   <= s3_qframes_q + 1'b1;
-      q_cells_q[s3_queue_q]    <= s3_new_cells_q;
-    end else if (s3_deq_hit) begin
-      q_nonempty_q[s3_queue_q] <= (s3_qframes_q != {{(NW - 1) {1'b0}}, 1'b1});
-      q_frames_q[s3_queue_q]   <= s3_qframes_q - 1'b1;
-      q_cells_q[s3_queue_q]    <= s3_qcells_q - {{(NW - NCW) {1'b0}}, s3_frame_ncells};
-    end
+    if (!rst_n) s4_cells_wr_q <= 1'b0;
+    else s4_cells_wr_q <= s3_enq_q || s3_hit_q;
   end
 
   always @(posedge clk) begin
-    if (s3_enq) begin
-      q_head_q[s3_queue_q] <= s3_new_head_q;
-      q_tail_q[s3_queue_q] <= s3_desc_q;
-    end else if (s3_deq_hit) begin
-      q_head_q[s3_queue_q] <= dnext_rdata;
-    end
+    s4_queue_q <= s3_queue_q;
+    s4_cells_q <= s3_cells_q;
+    s4_less_q  <= s3_hit_q ? s3_frame_ncells : {NCW{1'b0}};
   end
-
-  assign desc_push      = s3_deq_hit;
-  assign desc_push_desc = s3_qhead_q;
 
   // Dequeue answers
   reg [  14:0] deq_rvalid_q;
@@ -663,11 +407,11 @@ module icn_bqm_qm (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) deq_rvalid_q <= 15'd0;
-    else deq_rvalid_q <= (s3_valid_q && (s3_op_q == OP_DEQ)) ? (15'd1 << s3_port_q) : 15'd0;
+    else deq_rvalid_q <= s3_answer_q ? (15'd1 << s3_port_q) : 15'd0;
   end
 
   always @(posedge clk) begin
-    if (s3_valid_q && (s3_op_q == OP_DEQ)) begin
+    if (s3_answer_q) begin
       deq_empty_q <= s3_empty_q;
       deq_head_q  <= s3_frame_head;
     end
@@ -678,14 +422,24 @@ module icn_bqm_qm (
   assign deq_head   = deq_head_q;
 
   // Flush release and counter event
-  wire s3_flush_hit = s3_deq_hit && (s3_op_q == OP_FLUSH);
+  // Flushes are issued only with room in both FIFOs, so their ready outputs are checked by
+  // assertions and not used here.
+  wire       s3_flush_hit = s3_flush_q && s3_hit_q;
+  reg  [1:0] flush_in_flight_q;
+  wire [2:0] frel_count;
+  wire [2:0] fmib_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire       frel_wr_ready;
+  wire       fmib_wr_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) flush_in_flight <= 2'd0;
-    else
-      flush_in_flight <= flush_in_flight + {1'b0, issue_flush}
-          - {1'b0, s3_valid_q && (s3_op_q == OP_FLUSH)};
+    if (!rst_n) flush_in_flight_q <= 2'd0;
+    else flush_in_flight_q <= flush_in_flight_q + {1'b0, flush_issue} - {1'b0, s3_flush_q};
   end
+
+  assign flush_room = ({1'b0, fmib_count} + {2'b00, flush_in_flight_q} < FLUSH_FIFO_DEPTH)
+      && ({1'b0, frel_count} + {2'b00, flush_in_flight_q} < FLUSH_FIFO_DEPTH);
 
   icn_sync_fifo #(
       .WIDTH(CW),
@@ -719,20 +473,11 @@ module icn_bqm_qm (
       .count   (fmib_count)
   );
 
-  // Depth outputs
-  genvar q_out;
-  generate
-    for (q_out = 0; q_out < NQ; q_out = q_out + 1) begin : g_depth
-      assign q_frames[NW*q_out+:NW] = q_frames_q[q_out];
-      assign q_cells[NW*q_out+:NW]  = q_cells_q[q_out];
-    end
-  endgenerate
-
-  assign q_nonempty = q_nonempty_q;
-
   // Admission waits until enqueues and frees have reached the queue depths and the free count
-  wire depth_in_flight = (s1_valid_q && ((s1_op_q == OP_ENQ) || (s1_op_q == OP_FREE)))
-      || (s2_valid_q && ((s2_op_q == OP_ENQ) || (s2_op_q == OP_FREE))) || s3_enq || splice_valid_q;
-  assign enq_quiet = !enq_hold_q && !free_hold_q && !depth_in_flight;
+  wire s1_depth = s1_enq_q || s1_free_q;
+  wire s2_depth = s2_enq_q || s2_free_q;
+  wire s3_depth = s3_enq_q || s3_free_q;
+
+  assign enq_quiet = !holder_busy && !s1_depth && !s2_depth && !s3_depth;
 
 endmodule

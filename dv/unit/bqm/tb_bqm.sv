@@ -242,6 +242,8 @@ module tb_bqm;
     int          ncells;
     int          cells  [$];
     logic [61:0] hdr;
+    logic [14:0] mask;
+    int          cls;
     int          copies;
     int          seen;
   endclass
@@ -269,13 +271,20 @@ module tb_bqm;
   semaphore adm_sem = new(1);
   semaphore cfg_sem = new(1);
 
-  task automatic fail(string msg);
+  function automatic void fail(string msg);
     $display("TEST FAILED: %s", msg);
     $fatal(1, "%s", msg);
-  endtask
+  endfunction
 
   function automatic logic [63:0] pattern(int id, int cell_idx, int word);
     return {id[15:0], cell_idx[7:0], word[7:0], 32'h5A3C_0000 ^ (id * 32'h9E37_79B9)};
+  endfunction
+
+  // words of cell cell_idx that hold bytes of a frame of len bytes
+  function automatic int cell_words(int len, int cell_idx);
+    int left = len - ICN_CELL_BYTES * cell_idx;
+    int words = (left + ICN_WORD_BYTES - 1) / ICN_WORD_BYTES;
+    return (words > ICN_CELL_WORDS) ? ICN_CELL_WORDS : words;
   endfunction
 
   function automatic int queue_cells(int q);
@@ -293,24 +302,26 @@ module tb_bqm;
   // Handshake tasks
   task automatic buf_write(int p, int cell_no, int word, logic [63:0] data);
     int n = 0;
-    wr_req_a[p]  <= 1'b1;
-    wr_addr_a[p] <= {cell_no[10:0], word[3:0]};
-    wr_data_a[p] <= data;
+    @(negedge clk);
+    wr_req_a[p]  = 1'b1;
+    wr_addr_a[p] = {cell_no[10:0], word[3:0]};
+    wr_data_a[p] = data;
     do begin
       @(posedge clk);
       if (++n > WAIT_MAX) fail("buffer write grant");
-    end while (!wr_buf_gnt[p]);
+    end while (!(wr_req_a[p] && wr_buf_gnt[p]));
     wr_req_a[p] <= 1'b0;
   endtask
 
   task automatic buf_read(int p, int cell_no, int word, output logic [63:0] data);
     int n = 0;
-    rd_req_a[p]  <= 1'b1;
-    rd_addr_a[p] <= {cell_no[10:0], word[3:0]};
+    @(negedge clk);
+    rd_req_a[p]  = 1'b1;
+    rd_addr_a[p] = {cell_no[10:0], word[3:0]};
     do begin
       @(posedge clk);
       if (++n > WAIT_MAX) fail("buffer read grant");
-    end while (!rd_buf_gnt[p]);
+    end while (!(rd_req_a[p] && rd_buf_gnt[p]));
     rd_req_a[p] <= 1'b0;
     n = 0;
     do begin
@@ -323,12 +334,13 @@ module tb_bqm;
 
   task automatic hdr_read(int cell_no, int word, output logic [63:0] data);
     int n = 0;
-    hdr_buf_req  <= 1'b1;
-    hdr_buf_addr <= {cell_no[10:0], word[3:0]};
+    @(negedge clk);
+    hdr_buf_req  = 1'b1;
+    hdr_buf_addr = {cell_no[10:0], word[3:0]};
     do begin
       @(posedge clk);
       if (++n > WAIT_MAX) fail("header read grant");
-    end while (!hdr_buf_gnt);
+    end while (!(hdr_buf_req && hdr_buf_gnt));
     hdr_buf_req <= 1'b0;
     n = 0;
     do begin
@@ -342,7 +354,8 @@ module tb_bqm;
   // returns -1 when nothing is granted within limit cycles
   task automatic alloc(int p, int limit, output int cell_no);
     int n = 0;
-    alloc_req_a[p] <= 1'b1;
+    @(negedge clk);
+    alloc_req_a[p] = 1'b1;
     do begin
       @(posedge clk);
       n++;
@@ -358,24 +371,26 @@ module tb_bqm;
 
   task automatic link_write(int p, int cell_no, int next);
     int n = 0;
-    lw_req_a[p]  <= 1'b1;
-    lw_cell_a[p] <= cell_no[10:0];
-    lw_next_a[p] <= next[10:0];
+    @(negedge clk);
+    lw_req_a[p]  = 1'b1;
+    lw_cell_a[p] = cell_no[10:0];
+    lw_next_a[p] = next[10:0];
     do begin
       @(posedge clk);
       if (++n > WAIT_MAX) fail("link write grant");
-    end while (!link_wr_gnt[p]);
+    end while (!(lw_req_a[p] && link_wr_gnt[p]));
     lw_req_a[p] <= 1'b0;
   endtask
 
   task automatic link_read(int p, int cell_no, output int next);
     int n = 0;
-    lr_req_a[p]  <= 1'b1;
-    lr_cell_a[p] <= cell_no[10:0];
+    @(negedge clk);
+    lr_req_a[p]  = 1'b1;
+    lr_cell_a[p] = cell_no[10:0];
     do begin
       @(posedge clk);
       if (++n > WAIT_MAX) fail("link read grant");
-    end while (!link_rd_gnt[p]);
+    end while (!(lr_req_a[p] && link_rd_gnt[p]));
     lr_req_a[p] <= 1'b0;
     n = 0;
     do begin
@@ -387,24 +402,26 @@ module tb_bqm;
 
   task automatic fi_write(int cell_no, logic [61:0] hdr);
     int n = 0;
-    fi_hdr_valid <= 1'b1;
-    fi_hdr_cell  <= cell_no[10:0];
-    fi_hdr_data  <= hdr;
+    @(negedge clk);
+    fi_hdr_valid = 1'b1;
+    fi_hdr_cell  = cell_no[10:0];
+    fi_hdr_data  = hdr;
     do begin
       @(posedge clk);
       if (++n > WAIT_MAX) fail("frame info write");
-    end while (!fi_hdr_ready);
+    end while (!(fi_hdr_valid && fi_hdr_ready));
     fi_hdr_valid <= 1'b0;
   endtask
 
   task automatic fe_read(int cell_no, output logic [61:0] hdr);
     int n = 0;
-    fe_fi_req  <= 1'b1;
-    fe_fi_cell <= cell_no[10:0];
+    @(negedge clk);
+    fe_fi_req  = 1'b1;
+    fe_fi_cell = cell_no[10:0];
     do begin
       @(posedge clk);
       if (++n > WAIT_MAX) fail("frame-end info grant");
-    end while (!fe_fi_gnt);
+    end while (!(fe_fi_req && fe_fi_gnt));
     fe_fi_req <= 1'b0;
     n = 0;
     do begin
@@ -416,12 +433,13 @@ module tb_bqm;
 
   task automatic rd_fi_read(int p, int cell_no, output logic [61:0] hdr, output int len);
     int n = 0;
-    rfi_req_a[p]  <= 1'b1;
-    rfi_cell_a[p] <= cell_no[10:0];
+    @(negedge clk);
+    rfi_req_a[p]  = 1'b1;
+    rfi_cell_a[p] = cell_no[10:0];
     do begin
       @(posedge clk);
       if (++n > WAIT_MAX) fail("reader info grant");
-    end while (!rd_fi_gnt[p]);
+    end while (!(rfi_req_a[p] && rd_fi_gnt[p]));
     rfi_req_a[p] <= 1'b0;
     n = 0;
     do begin
@@ -435,14 +453,15 @@ module tb_bqm;
   task automatic admit(logic [14:0] mask, int cls, int ncells, output logic [14:0] accept,
                        output logic [14:0] nodesc);
     int n = 0;
-    adm_valid <= 1'b1;
-    adm_mask  <= mask;
-    adm_class <= cls[2:0];
-    adm_cells <= ncells[3:0];
+    @(negedge clk);
+    adm_valid = 1'b1;
+    adm_mask  = mask;
+    adm_class = cls[2:0];
+    adm_cells = ncells[3:0];
     do begin
       @(posedge clk);
       if (++n > WAIT_MAX) fail("admission ready");
-    end while (!adm_ready);
+    end while (!(adm_valid && adm_ready));
     adm_valid <= 1'b0;
     n = 0;
     do begin
@@ -455,41 +474,44 @@ module tb_bqm;
 
   task automatic enqueue(Frame f, logic [14:0] mask, int cls);
     int n = 0;
-    enq_valid <= 1'b1;
-    enq_head  <= f.cells[0];
-    enq_tail  <= f.cells[$];
-    enq_len   <= f.len[10:0];
-    enq_class <= cls[2:0];
-    enq_mask  <= mask;
+    @(negedge clk);
+    enq_valid = 1'b1;
+    enq_head  = f.cells[0];
+    enq_tail  = f.cells[$];
+    enq_len   = f.len[10:0];
+    enq_class = cls[2:0];
+    enq_mask  = mask;
     do begin
       @(posedge clk);
       if (++n > WAIT_MAX) fail("enqueue ready");
-    end while (!enq_ready);
+    end while (!(enq_valid && enq_ready));
     enq_valid <= 1'b0;
   endtask
 
   task automatic free_chain(int head, int tail, int ncells);
     int n = 0;
-    free_valid <= 1'b1;
-    free_head  <= head[10:0];
-    free_tail  <= tail[10:0];
-    free_cells <= ncells[3:0];
+    @(negedge clk);
+    free_valid = 1'b1;
+    free_head  = head[10:0];
+    free_tail  = tail[10:0];
+    free_cells = ncells[3:0];
     do begin
       @(posedge clk);
       if (++n > WAIT_MAX) fail("free ready");
-    end while (!free_ready);
+    end while (!(free_valid && free_ready));
     free_valid <= 1'b0;
     model_free += ncells;
   endtask
 
   task automatic dequeue(int p, int cls, output bit empty, output int head);
     int n = 0;
-    deq_valid_a[p] <= 1'b1;
-    deq_class_a[p] <= cls[2:0];
+    @(negedge clk);
+    deq_valid_a[p] = 1'b1;
+    deq_class_a[p] = cls[2:0];
     do begin
       @(posedge clk);
       if (++n > WAIT_MAX) fail("dequeue ready");
-    end while (!deq_ready[p]);
+    end while (!(deq_valid_a[p] && deq_ready[p]));
     deq_valid_a[p] <= 1'b0;
     n = 0;
     do begin
@@ -502,22 +524,24 @@ module tb_bqm;
 
   task automatic release_frame(int p, int head);
     int n = 0;
-    rel_valid_a[p] <= 1'b1;
-    rel_head_a[p]  <= head[10:0];
+    @(negedge clk);
+    rel_valid_a[p] = 1'b1;
+    rel_head_a[p]  = head[10:0];
     do begin
       @(posedge clk);
       if (++n > WAIT_MAX) fail("release ready");
-    end while (!rel_ready[p]);
+    end while (!(rel_valid_a[p] && rel_ready[p]));
     rel_valid_a[p] <= 1'b0;
   endtask
 
   task automatic cfg_access(bit we, int addr, int wdata, output int rdata, output bit err);
     int n = 0;
     cfg_sem.get();
-    cfg_req   <= 1'b1;
-    cfg_we    <= we;
-    cfg_addr  <= addr[11:0];
-    cfg_wdata <= wdata;
+    @(negedge clk);
+    cfg_req   = 1'b1;
+    cfg_we    = we;
+    cfg_addr  = addr[11:0];
+    cfg_wdata = wdata;
     @(posedge clk);
     cfg_req <= 1'b0;
     do begin
@@ -587,15 +611,38 @@ module tb_bqm;
   // mode 0: enqueue the accepted mask, 1: enqueue part of it, 2: drop the frame events_before
   // admission, 3: check admission exactly against the model
   task automatic send_frame(int p, int len, logic [14:0] mask, int cls, int mode, output Frame f);
+    logic [14:0] enq_bits;
+    prepare_frame(p, len, mask, cls, mode, f, enq_bits);
+    if (mode != 2) finish_frame(f, enq_bits, cls);
+  endtask
+
+  // Everything up to the admission answer. Unless the frame is dropped (mode 2), the caller
+  // holds the frame-end pipeline and must call finish_frame.
+  task automatic prepare_frame(int p, int len, logic [14:0] mask, int cls, int mode, output Frame f,
+                               output logic [14:0] enq_bits);
+    stage_frame(p, len, mask, cls, f);
+    if (mode == 2) begin
+      f.copies = 0;
+      enq_bits = '0;
+      free_chain(f.cells[0], f.cells[$], f.ncells);
+      frames_done++;
+    end else begin
+      admit_frame(f, mode, enq_bits);
+    end
+  endtask
+
+  // Writer, header pipeline and frame-end read of one frame
+  task automatic stage_frame(int p, int len, logic [14:0] mask, int cls, output Frame f);
     logic [63:0] word;
     logic [61:0] hdr;
-    logic [14:0] accept, nodesc, exp_accept, exp_nodesc, enq_bits;
     int cell_no;
 
     f = new;
     f.id = next_id++;
     f.port = p;
     f.len = len;
+    f.mask = mask;
+    f.cls = cls;
     f.ncells = (len + 127) / 128;
     f.hdr = {f.id[13:0], 48'h0};
     f.hdr[47:0] = {16'(len), 17'(mask), 15'(cls)};
@@ -607,16 +654,17 @@ module tb_bqm;
       f.cells.push_back(cell_no);
     end
 
-    for (int i = 0; i < f.ncells; i++) begin
-      buf_write(p, f.cells[i], 0, pattern(f.id, i, 0));
-      buf_write(p, f.cells[i], 15, pattern(f.id, i, 15));
-    end
+    for (int i = 0; i < f.ncells; i++)
+      for (int w = 0; w < cell_words(len, i); w++) buf_write(p, f.cells[i], w, pattern(f.id, i, w));
     for (int i = 0; i + 1 < f.ncells; i++) link_write(p, f.cells[i], f.cells[i+1]);
 
     // header pipeline
     hdr_sem.get();
-    hdr_read(f.cells[0], 0, word);
-    if (word !== pattern(f.id, 0, 0)) fail($sformatf("header read of frame %0d", f.id));
+    for (int w = 0; w < ICN_HDR_WORDS; w++) begin
+      hdr_read(f.cells[0], w, word);
+      if (word !== pattern(f.id, 0, w))
+        fail($sformatf("header read of frame %0d word %0d: %h", f.id, w, word));
+    end
     fi_write(f.cells[0], f.hdr);
     hdr_sem.put();
 
@@ -625,19 +673,17 @@ module tb_bqm;
     fe_read(f.cells[0], hdr);
     fe_sem.put();
     if (hdr !== f.hdr) fail($sformatf("frame-end info of frame %0d", f.id));
+  endtask
 
-    if (mode == 2) begin
-      f.copies = 0;
-      free_chain(f.cells[0], f.cells[$], f.ncells);
-      frames_done++;
-      return;
-    end
-
+  // Admission, checked against the model in mode 3. The caller then holds the frame-end
+  // pipeline until finish_frame.
+  task automatic admit_frame(Frame f, int mode, output logic [14:0] enq_bits);
+    logic [14:0] accept, nodesc, exp_accept, exp_nodesc;
     adm_sem.get();
-    expect_admit(mask, cls, f.ncells, exp_accept, exp_nodesc);
-    admit(mask, cls, f.ncells, accept, nodesc);
-    if ((accept & nodesc) != 0 || ((accept | nodesc) & ~mask) != 0)
-      fail($sformatf("admission answer %h %h for mask %h", accept, nodesc, mask));
+    expect_admit(f.mask, f.cls, f.ncells, exp_accept, exp_nodesc);
+    admit(f.mask, f.cls, f.ncells, accept, nodesc);
+    if ((accept & nodesc) != 0 || ((accept | nodesc) & ~f.mask) != 0)
+      fail($sformatf("admission answer %h %h for mask %h", accept, nodesc, f.mask));
     if (mode == 3 && (accept !== exp_accept || nodesc !== exp_nodesc))
       fail($sformatf(
            "frame %0d admission accept %h nodesc %h, model %h %h (mask %h class %0d cells %0d)",
@@ -646,8 +692,8 @@ module tb_bqm;
            nodesc,
            exp_accept,
            exp_nodesc,
-           mask,
-           cls,
+           f.mask,
+           f.cls,
            f.ncells
            ));
     enq_bits = accept;
@@ -656,6 +702,10 @@ module tb_bqm;
       do drop = $urandom_range(0, NP - 1); while (!accept[drop]);
       enq_bits[drop] = 1'b0;
     end
+  endtask
+
+  // The enqueue that follows the admission
+  task automatic finish_frame(Frame f, logic [14:0] enq_bits, int cls);
     f.copies = $countones(enq_bits);
     for (int e = 0; e < NP; e++) if (enq_bits[e]) qexp[e*8+cls].push_back(f.id);
     enqueue(f, enq_bits, cls);
@@ -681,10 +731,11 @@ module tb_bqm;
     rd_fi_read(p, head, hdr, len);
     if (hdr !== f.hdr || len != f.len) fail($sformatf("reader info of frame %0d", f.id));
     for (int i = 0; i < f.ncells; i++) begin
-      buf_read(p, f.cells[i], 0, word);
-      if (word !== pattern(f.id, i, 0)) fail($sformatf("frame %0d cell %0d word 0", f.id, i));
-      buf_read(p, f.cells[i], 15, word);
-      if (word !== pattern(f.id, i, 15)) fail($sformatf("frame %0d cell %0d word 15", f.id, i));
+      for (int w = 0; w < cell_words(f.len, i); w++) begin
+        buf_read(p, f.cells[i], w, word);
+        if (word !== pattern(f.id, i, w))
+          fail($sformatf("frame %0d cell %0d word %0d: %h", f.id, i, w, word));
+      end
       if (i + 1 < f.ncells) begin
         link_read(p, f.cells[i], next);
         if (next != f.cells[i+1]) fail($sformatf("frame %0d link %0d", f.id, i));
@@ -697,7 +748,7 @@ module tb_bqm;
 
   function automatic void note_release(Frame f);
     f.seen++;
-    if (f.seen > f.copies) $fatal(1, "frame %0d released too often", f.id);
+    if (f.seen > f.copies) fail($sformatf("frame %0d released too often", f.id));
     if (f.seen == f.copies) begin
       model_free += f.ncells;
       frames_done++;
@@ -940,6 +991,42 @@ module tb_bqm;
     check_free_counts("admission drained");
   endtask
 
+  // Admission of a frame taken right after the previous frame's enqueue must see that enqueue
+  // in the queue depths and the descriptor count. Each round sets one limit so that the first
+  // frame takes the last room and the second one is refused.
+  task automatic test_admission_back_to_back();
+    int q = 6 * 8 + 4;
+    readers(0);
+    for (int round = 0; round < 9; round++) begin
+      Frame fa, fb;
+      logic [14:0] bits_a, bits_b;
+      int rule = round % 3;
+      set_limits(0, 0, 8'hFF, 4095, 4095);
+      if (rule == 0) begin
+        cfg_write(ICN_REG_BQM_FRAME_LIMIT, qexp[q].size() + 1);
+        cfg_frame_limit = qexp[q].size() + 1;
+      end else if (rule == 1) begin
+        cfg_write(ICN_REG_BQM_CLASS_LIMIT + 4 * 4, queue_cells(q) + 2 + round % 2);
+        cfg_class_limit[4] = queue_cells(q) + 2 + round % 2;
+      end else begin
+        set_limits(0, DESCS - queued_copies() - 3, 8'h00, 4095, 4095);
+      end
+      stage_frame(round % NP, 200, 15'h0C40, 4, fa);
+      stage_frame((round + 1) % NP, 150, 15'h0C40, 4, fb);
+      admit_frame(fa, 3, bits_a);
+      finish_frame(fa, bits_a, 4);
+      admit_frame(fb, 3, bits_b);
+      finish_frame(fb, bits_b, 4);
+      if (bits_b[6])
+        fail($sformatf("back-to-back admission, rule %0d: second frame admitted", rule));
+      check_depths("back-to-back admission");
+    end
+    set_limits(0, 0, 8'hFF, 4095, 4095);
+    readers(1);
+    wait_drained();
+    check_free_counts("back-to-back admission");
+  endtask
+
   // Descriptor exhaustion with 15-copy frames of one cell
   task automatic test_descriptors();
     Frame f;
@@ -1146,6 +1233,286 @@ module tb_bqm;
     check_free_counts("flush race");
   endtask
 
+  // Every buffer client requests on every cycle while the header pipeline reads back to back.
+  // A trunk or host client must be served within about the time a trunk sends the word its
+  // reader holds (8 bytes, 25.6 cycles, less the read latency), and a spur client within one
+  // spur byte time (320 cycles).
+  localparam int FAST_WAIT_MAX = 20;
+  localparam int SLOW_WAIT_MAX = 320;
+  localparam int STORM_CYCLES = 3000;
+
+  task automatic storm_client(bit is_read, int p, int cell_no, int wait_max, output int worst,
+                              output int served);
+    int waited = 0;
+    int word = 0;
+    bit done = 0;
+    worst  = 0;
+    served = 0;
+    if (is_read) begin
+      rd_req_a[p]  <= 1'b1;
+      rd_addr_a[p] <= {cell_no[10:0], 4'd0};
+    end else begin
+      wr_req_a[p]  <= 1'b1;
+      wr_addr_a[p] <= {cell_no[10:0], 4'd0};
+      wr_data_a[p] <= 64'(p);
+    end
+    for (int c = 0; !done; c++) begin
+      @(posedge clk);
+      if (is_read ? rd_buf_gnt[p] : wr_buf_gnt[p]) begin
+        if (waited > worst) worst = waited;
+        served++;
+        waited = 0;
+        word++;
+        if (c >= STORM_CYCLES) begin
+          done = 1;
+          if (is_read) rd_req_a[p] <= 1'b0;
+          else wr_req_a[p] <= 1'b0;
+        end else if (is_read) begin
+          rd_addr_a[p] <= {cell_no[10:0], word[3:0]};
+        end else begin
+          wr_addr_a[p] <= {cell_no[10:0], word[3:0]};
+        end
+      end else if (++waited > wait_max) begin
+        fail($sformatf(
+             "buffer %s client of port %0d waited over %0d cycles",
+             is_read ? "read" : "write",
+             p,
+             wait_max
+             ));
+      end
+    end
+  endtask
+
+  task automatic test_arbiter();
+    int cells[NP];
+    int worst[2][NP];
+    int served[2][NP];
+    int hdr_served = 0;
+    int fast_worst = 0;
+    int slow_worst = 0;
+    bit storm_on = 1;
+    readers(0);
+    for (int p = 0; p < NP; p++) alloc(p, WAIT_MAX, cells[p]);
+    hdr_sem.get();
+    fork
+      begin
+        int word = 0;
+        hdr_buf_req  <= 1'b1;
+        hdr_buf_addr <= {cells[0][10:0], 4'd0};
+        while (storm_on) begin
+          @(posedge clk);
+          if (hdr_buf_gnt) begin
+            hdr_served++;
+            word++;
+            hdr_buf_addr <= {cells[word%NP][10:0], word[3:0]};
+          end
+        end
+        while (!hdr_buf_gnt) @(posedge clk);
+        hdr_buf_req <= 1'b0;
+      end
+      begin
+        for (int p = 0; p < NP; p++) begin
+          fork
+            automatic int cp = p;
+            automatic int wait_max = (cp >= ICN_TRUNK_BASE) ? FAST_WAIT_MAX : SLOW_WAIT_MAX;
+            storm_client(0, cp, cells[cp], wait_max, worst[0][cp], served[0][cp]);
+            storm_client(1, cp, cells[(cp+1)%NP], wait_max, worst[1][cp], served[1][cp]);
+          join_none
+        end
+        wait fork;
+        storm_on = 0;
+      end
+    join
+    hdr_sem.put();
+    wait_cycles(10);
+
+    for (int k = 0; k < 2; k++) begin
+      for (int p = 0; p < NP; p++) begin
+        if (served[k][p] == 0) fail($sformatf("buffer client %0d of port %0d never served", k, p));
+        if (p >= ICN_TRUNK_BASE) fast_worst = (worst[k][p] > fast_worst) ? worst[k][p] : fast_worst;
+        else slow_worst = (worst[k][p] > slow_worst) ? worst[k][p] : slow_worst;
+      end
+    end
+    $display(
+        "buffer storm: trunk and host clients waited %0d cycles at most, spur clients %0d, header pipeline served %0d times",
+        fast_worst, slow_worst, hdr_served);
+    if (fast_worst > FAST_WAIT_MAX)
+      fail($sformatf("a trunk or host buffer client waited %0d cycles", fast_worst));
+    if (slow_worst > SLOW_WAIT_MAX)
+      fail($sformatf("a spur buffer client waited %0d cycles", slow_worst));
+    if (hdr_served == 0) fail("header pipeline starved");
+
+    for (int p = 0; p < NP; p++) free_chain(cells[p], cells[p], 1);
+    check_free_counts("after the buffer storm");
+  endtask
+
+  // Three writers ask for cells on every cycle. The host writer needs one cell per 64 cycles
+  // (128 bytes at 4 bytes per two-cycle APB write), a trunk writer one per 410 cycles.
+  localparam int RATE_CYCLES = 1200;
+  localparam int HOST_CELL_CYCLES = 64;
+
+  task automatic test_alloc_rate();
+    int got  [$];
+    int count[3];
+    readers(0);
+    for (int k = 0; k < 3; k++) count[k] = 0;
+    fork
+      begin
+        for (int k = 0; k < 3; k++) begin
+          fork
+            automatic int ck = k;
+            automatic int p = ICN_TRUNK_BASE + k;
+            begin
+              bit done = 0;
+              alloc_req_a[p] <= 1'b1;
+              for (int c = 0; !done; c++) begin
+                @(posedge clk);
+                if (alloc_gnt[p]) begin
+                  got.push_back(alloc_cell);
+                  model_free--;
+                  count[ck]++;
+                  if (c >= RATE_CYCLES) begin
+                    done = 1;
+                    alloc_req_a[p] <= 1'b0;
+                  end
+                end
+              end
+            end
+          join_none
+        end
+        wait fork;
+      end
+    join
+    $display("allocation: %0d, %0d and %0d cells in %0d cycles", count[0], count[1], count[2],
+             RATE_CYCLES);
+    for (int k = 0; k < 3; k++)
+      if (count[k] < RATE_CYCLES / HOST_CELL_CYCLES)
+        fail($sformatf(
+             "writer %0d got %0d cells in %0d cycles", ICN_TRUNK_BASE + k, count[k], RATE_CYCLES));
+    check_free_counts("after the allocation run");
+
+    while (got.size() != 0) begin
+      int chain[$];
+      while (chain.size() < 12 && got.size() != 0) chain.push_back(got.pop_front());
+      for (int k = 0; k + 1 < chain.size(); k++) link_write(4, chain[k], chain[k+1]);
+      free_chain(chain[0], chain[$], chain.size());
+    end
+    check_free_counts("allocation run returned");
+  endtask
+
+  // An enqueue and a dequeue of one queue a few cycles apart, on a queue that holds a frame
+  // and on an empty one
+  task automatic test_same_queue();
+    int q = 5 * 8 + 2;
+    readers(0);
+    set_limits(0, 0, 8'hFF, 4095, 4095);
+    for (int round = 0; round < 14; round++) begin
+      Frame fa, fb;
+      logic [14:0] bits;
+      bit empty;
+      int head;
+      int offset = round % 7 - 3;
+      if (round < 7) send_frame(0, 200, 15'h0020, 2, 3, fa);
+      prepare_frame(1, 150, (round % 2) ? 15'h0120 : 15'h0020, 2, 3, fb, bits);
+      fork
+        begin
+          if (offset > 0) wait_cycles(offset);
+          finish_frame(fb, bits, 2);
+        end
+        begin
+          if (offset < 0) wait_cycles(-offset);
+          dequeue(5, 2, empty, head);
+        end
+      join
+      if (empty) begin
+        if (round < 7) fail("dequeue of a queue holding a frame came back empty");
+        deq_empties++;
+      end else begin
+        read_frame(5, 2, head, 1);
+      end
+      while (qexp[q].size() != 0) begin
+        dequeue(5, 2, empty, head);
+        if (empty)
+          fail($sformatf("queue %0d empty with %0d frames in the model", q, qexp[q].size()));
+        read_frame(5, 2, head, 1);
+      end
+      while (qexp[8*8+2].size() != 0) begin
+        dequeue(8, 2, empty, head);
+        if (empty) fail("multicast copy missing");
+        read_frame(8, 2, head, 1);
+      end
+      check_depths("same queue");
+    end
+    check_free_counts("same queue");
+  endtask
+
+  // Flush of a port raised a few cycles before or after an enqueue to it
+  task automatic test_flush_enqueue();
+    readers(0);
+    set_limits(0, 0, 8'hFF, 4095, 4095);
+    for (int round = 0; round < 10; round++) begin
+      Frame f;
+      logic [14:0] bits;
+      bit empty;
+      int head, events_before, n;
+      int offset = round - 4;
+      prepare_frame(2, 300, 15'h0600, 3, 3, f, bits);
+      events_before = mib_events[9];
+      fork
+        begin
+          if (offset > 0) wait_cycles(offset);
+          finish_frame(f, bits, 3);
+        end
+        begin
+          if (offset < 0) wait_cycles(-offset);
+          flush_port[9] <= 1'b1;
+        end
+      join
+      n = 0;
+      while (q_nonempty[9*8+:8] != 0 || mib_events[9] == events_before) begin
+        @(posedge clk);
+        if (++n > 2000) fail("copy enqueued to a flushed port not flushed");
+      end
+      wait_cycles(20);
+      flush_port[9] <= 1'b0;
+      if (mib_events[9] - events_before != 1)
+        fail($sformatf("flush counted %0d copies of one", mib_events[9] - events_before));
+      note_release(frames[qexp[9*8+3].pop_front()]);
+      dequeue(10, 3, empty, head);
+      if (empty) fail("copy to the port that stayed up is missing");
+      read_frame(10, 3, head, 1);
+      wait_cycles(4);
+    end
+    check_free_counts("flush during enqueue");
+  endtask
+
+  // Core reset with frames queued: every count, limit and queue starts over
+  task automatic test_reset();
+    Frame f;
+    int   n = 0;
+    readers(0);
+    for (int i = 0; i < 12; i++) send_frame(i, 64 + 97 * i, 15'h3C00 >> (i % 4), i % 8, 0, f);
+    rst_n <= 1'b0;
+    wait_cycles(3);
+    rst_n <= 1'b1;
+    frames.delete();
+    for (int q = 0; q < NQ; q++) qexp[q].delete();
+    model_free = INIT_FREE;
+    cfg_cell_reserve = 16;
+    cfg_desc_reserve = 64;
+    cfg_desc_classes = 8'hC0;
+    cfg_frame_limit = 256;
+    for (int c = 0; c < 8; c++) cfg_class_limit[c] = 256;
+    wait_cycles(2);
+    if (init_done) fail("init_done during the init walk after a reset");
+    while (!init_done) begin
+      @(posedge clk);
+      if (++n > 10000) fail("init walk after a reset");
+    end
+    test_registers();
+    test_random(4, NP);
+  endtask
+
   // Watchdog
   initial begin
     #20ms;
@@ -1199,9 +1566,14 @@ module tb_bqm;
 
     test_registers();
     $display("registers done");
+    test_arbiter();
+    $display("buffer arbiter done");
+    test_alloc_rate();
+    $display("allocation rate done");
     test_release_race();
     $display("release race done");
     test_admission();
+    test_admission_back_to_back();
     $display("admission done");
     test_descriptors();
     $display("descriptors done");
@@ -1209,12 +1581,18 @@ module tb_bqm;
     $display("allocation race done");
     test_flush();
     test_flush_race();
+    test_flush_enqueue();
     $display("flush done");
+    test_same_queue();
+    $display("same queue done");
     set_limits(0, 0, 8'hFF, 4095, 4095);
     test_random(30, NP);
     $display("random traffic done");
     set_limits(16, 64, 8'hC0, 256, 256);
     test_random(20, NP);
+    $display("random traffic with limits done");
+    test_reset();
+    $display("reset done");
 
     // final accounting
     readers(0);
