@@ -540,7 +540,7 @@ Buffer and queues (0x5000)
 ======  =======================  ====  ========  ================================================
 Offset  Name                     Type  Reset     Fields
 ======  =======================  ====  ========  ================================================
-0x000   ``FREE_CELLS``           RO    varies    free cells, not counting the list's tail
+0x000   ``FREE_CELLS``           RO    varies    free cells, see below
 0x004   ``FREE_DESC``            RO    varies    free descriptors, not counting reservations
 0x008   ``CELL_RESERVE``         RW    00000010  free cells below which copies are refused
 0x00C   ``DESC_RESERVE``         RW    00C00040  bits 11:0: descriptors kept back,
@@ -551,7 +551,16 @@ Offset  Name                     Type  Reset     Fields
                                                  bits 11:0 cells, bits 27:16 frames
 ======  =======================  ====  ========  ================================================
 
-Limits take effect from the next frame admitted. Lowering a limit below a queue's current depth
+``FREE_CELLS`` counts every cell that can still be handed out. The free list keeps one cell as
+its tail, which is never counted, and every present ingress writer holds one spare cell, which
+counts as in use, so an idle full-size switch reads 1,535 minus 15. ``FREE_DESC`` reads 2,048
+when idle.
+
+When descriptors run short, the copies of one frame take them lowest port first, and each
+copy that takes one lowers the count for the next.
+
+Limits take effect from the next frame admitted. They are sampled once per frame, when its
+admission request is taken. Lowering a limit below a queue's current depth
 removes nothing.
 
 Host port (0x6000)

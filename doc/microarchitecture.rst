@@ -56,8 +56,7 @@ A grant may depend combinationally on the request. Responses come back on a one-
 ``*_rvalid`` strobe per client, in the order the requests were granted, with the data on a bus
 that is shared by all clients of that resource. A client keeps at most one request of a kind
 outstanding unless stated otherwise. Buffer reads are the exception: their data arrives exactly
-``ICN_BUF_RD_LAT`` (3) cycles after the grant and a client may have one read granted on every
-cycle.
+``ICN_BUF_RD_LAT`` (3) cycles after the grant, and a client may have several reads in flight.
 
 Flattened port arrays put port ``p`` at bits ``[W*p +: W]``. Port numbers are fixed: spurs are
 0 to 11, trunks 12 and 13, the host port 14. A configuration with fewer ports leaves the
@@ -110,9 +109,11 @@ lane 0 in bits ``[7:0]``. A frame fills its cells in order, and the cells are ch
 the cell-link RAM.
 
 Cell ``c`` lives in bank ``c / 128``, so a buffer address's bits 14:11 select the bank.
-``icn_bqm`` serves one buffer access per cycle. The header pipeline wins over every other
-client. Trunk and host writers and readers come next, spur writers and readers last, each group
-in round robin.
+``icn_bqm`` serves one buffer access per cycle. Three groups take turns: the header pipeline,
+the trunk and host writers and readers, and the spur writers and readers, each group in round
+robin inside. A trunk or host client is granted within 18 cycles and a spur client within 72,
+however many headers are queued, and the header pipeline gets at least one cycle in three. A
+client other than the header pipeline is granted at most every other cycle.
 
 The allocator hands out free cells on ``alloc_req``/``alloc_gnt`` with the cell on
 ``alloc_cell``. One cell always stays on the free list as its tail and is never handed out, so a
