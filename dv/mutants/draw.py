@@ -25,7 +25,8 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"\b(if|else|case|state|valid|ready|req|gnt|grant|busy|full|empty|done|enable)\b|\?")
-SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire\s*\[|reg\s*\[|module|endmodule|assert|cover)")
+SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|wire\s*\[|reg\s*\[|module|endmodule|assert|cover)"
+                  r"|\bfor\s*\(")
 
 HEADER = (
     "# Deliberate test bugs. Each row is a one-line fault that is applied to a copy of the tree,\n"
