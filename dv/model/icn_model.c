@@ -56,7 +56,6 @@ enum {
 
 /* Counter slots of the model; octets are kept whole in the low word's slot */
 #define SLOT_RX_OCTETS  MIB_RX_OCTETS_LO
-#define SLOT_TX_OCTETS  MIB_TX_OCTETS_LO
 
 /* ------------------------------------------------------------------------------------------ */
 /* Value history                                                                              */
@@ -203,6 +202,7 @@ typedef struct {
     int host;
     int host_mask, host_class;
     int maybe_disabled;
+    int maybe_nobuf;
     int nout;
     outcome out[NOUT];
     int copies[NPORT];
@@ -210,6 +210,7 @@ typedef struct {
 
 typedef struct {
     ps_t t_start, t_end;
+    int len;
     int cls;
     int copy;
 } tx_rec;
@@ -255,12 +256,13 @@ static struct {
     int htx_open;
     unsigned htx_ctrl;
     int htx_len, htx_words;
+    ps_t htx_start;
     unsigned char htx_buf[2048];
     ps_t htx_busy_until;
 
     /* Frames and copies */
     frame_t *frames;
-    int nframes, cap_frames, first_unresolved;
+    int nframes, cap_frames, first_unresolved, first_held;
     copy_t *copies;
     int ncopies, cap_copies;
     int *queue[NPORT];
@@ -845,7 +847,7 @@ static unsigned char *edit_copy(const frame_t *f, const outcome *o, int e, int *
     unsigned char *r = (unsigned char *)malloc(len + 8 + 64);
     int n;
 
-    if (o->trap || f->host) {
+    if (o->trap || f->host || e == HOST) {
         memcpy(r, d, len);
         *out_len = len;
         return r;
@@ -1104,7 +1106,7 @@ static void make_copies(frame_t *f)
         reason_hi[o->reason] = 1;
     }
     for (i = 1; i < RSN_COUNT; i++) {
-        int every = 1, j;
+        int every = !f->maybe_nobuf, j;
         for (j = 0; j < f->nout; j++)
             every &= f->out[j].reason == i;
         reason_lo[i] = every;
@@ -1375,10 +1377,13 @@ static int reg_kind(int addr)
     return REG_NONE;
 }
 
+static int rx_enable_seen(int port, ps_t t_start, ps_t t_hdr);
+static int buffer_may_fill(const frame_t *f);
+
 static void host_inject(ps_t t)
 {
     frame_t *f = frame_new();
-    int mask = m.htx_ctrl & 0x7fff, cls = (m.htx_ctrl >> 16) & 7, e;
+    int mask = m.htx_ctrl & ~(1 << HOST) & 0x7fff, cls = (m.htx_ctrl >> 16) & 7, e, enable;
 
     f->port = HOST;
     f->host = 1;
@@ -1386,22 +1391,49 @@ static void host_inject(ps_t t)
     f->data = (unsigned char *)malloc(f->len);
     memcpy(f->data, m.htx_buf, m.htx_len);
     put_fcs(f->data, m.htx_len);
-    f->t_start = f->t_end = f->t_hdr = t;
+    f->t_start = m.htx_start;
+    f->t_end = f->t_hdr = t;
     f->resolved = 1;
     f->host_mask = mask;
     f->host_class = cls;
-    cnt_add(HOST, MIB_RX_FRAMES, 0, 1);
-    cnt_add(HOST, SLOT_RX_OCTETS, 0, f->len);
+
+    /*
+     * Receive enable of port 14. An injected frame has no line start, so any change between
+     * the HOST_TX_CTRL write and the last data word allows either outcome.
+     */
+    enable = rx_enable_seen(HOST, f->t_start, t);
+    if (tl_at(&m.port_ctrl[HOST], f->t_start) != tl_at(&m.port_ctrl[HOST], t))
+        enable = 2;
+    if (enable == 0) {
+        cnt_add(HOST, DROP_BASE + RSN_RX_DISABLED, 1, 1);
+        f->line_reason = RSN_RX_DISABLED;
+        note("host frame %d: RX_DISABLED", f->id);
+        return;
+    }
+    if (enable == 2)
+        cnt_add(HOST, DROP_BASE + RSN_RX_DISABLED, 0, 1);
+    f->maybe_disabled = enable == 2;
+    f->maybe_nobuf = buffer_may_fill(f);
+    cnt_add(HOST, MIB_RX_FRAMES, enable == 1, 1);
+    cnt_add(HOST, SLOT_RX_OCTETS, enable == 1 ? f->len : 0, f->len);
 
     for (e = 0; e < NPORT; e++) {
         int down, adm, ci;
         copy_t *c;
 
-        if (!((mask >> e) & 1) || !is_present(e))
+        if (!((mask >> e) & 1))
             continue;
+        if (!is_present(e)) {
+            if (enable == 1)
+                m.certain_drop[e][RSN_PORT_DOWN]++;
+            continue;
+        }
         down = port_down_in(e, t, t + m.end_window);
         if (down == 1) {
-            m.certain_drop[e][RSN_PORT_DOWN]++;
+            if (enable == 1)
+                m.certain_drop[e][RSN_PORT_DOWN]++;
+            else
+                m.maybe_drop[e]++;
             m.ever_down[e] = 1;
             continue;
         }
@@ -1413,9 +1445,9 @@ static void host_inject(ps_t t)
             memcpy(data, f->data, f->len);
             variant_add(c, data, f->len, cls);
         }
-        c->required = down == 0;
+        c->required = down == 0 && enable == 1;
         adm = admission_certain(cls, cells_of(f->len), t, t + m.end_window);
-        if (adm > 0) {
+        if (adm > 0 && c->required) {
             m.certain_drop[e][adm]++;
             c->state = CP_SKIPPED;
             c->refused = 1;
@@ -1441,6 +1473,8 @@ int icn_model_reg_write(int addr, int data, int strb, int pslverr, long long t_p
 
     if ((strb & 0xf) != 0xf || kind == REG_NONE || kind == REG_RO)
         expect_err = 1;
+    else if (region == 6 && off == 0x000 && (((v >> 20) & 0xfff) < 60 || ((v >> 20) & 0xfff) > 1518))
+        expect_err = 1;
     else if (region == 3 && off == 0x0c && t_ps < m.fdb_busy_until)
         either = 1;
     else if (region == 6 && off == 0x000 && m.htx_open)
@@ -1463,10 +1497,10 @@ int icn_model_reg_write(int addr, int data, int strb, int pslverr, long long t_p
         switch (off) {
         case 0x00c: m.scratch = v; break;
         case 0x014: m.irq_enable = v; break;
-        case 0x020: tl_set(&m.jabber_limit, t_ps, v); break;
-        case 0x024: tl_set(&m.rx_timeout, t_ps, v); break;
-        case 0x028: tl_set(&m.tx_stall, t_ps, v); break;
-        case 0x02c: tl_set(&m.tx_max_bytes, t_ps, v); break;
+        case 0x020: tl_set(&m.jabber_limit, t_ps, v & 0xffff); break;
+        case 0x024: tl_set(&m.rx_timeout, t_ps, v & 0xffff); break;
+        case 0x028: tl_set(&m.tx_stall, t_ps, v & 0xffff); break;
+        case 0x02c: tl_set(&m.tx_max_bytes, t_ps, v & 0xffff); break;
         }
         break;
 
@@ -1482,11 +1516,11 @@ int icn_model_reg_write(int addr, int data, int strb, int pslverr, long long t_p
         case 0x08: tl_set(&m.port_pcp[p], t_ps, v & 0xffffff); break;
         case 0x10:
             if (v & 1) {
-                cnt_add(p, MIB_RX_REENABLE, tl_now(&m.rx_cut[p]) ? 1 : 0, 1);
+                cnt_add(p, MIB_RX_REENABLE, tl_now(&m.rx_cut[p]) == 1, tl_now(&m.rx_cut[p]) != 0);
                 tl_set(&m.rx_cut[p], t_ps, 0);
             }
             if (v & 2) {
-                cnt_add(p, MIB_TX_REENABLE, tl_now(&m.tx_cut[p]) == 1 ? 1 : 0, 1);
+                cnt_add(p, MIB_TX_REENABLE, tl_now(&m.tx_cut[p]) == 1, tl_now(&m.tx_cut[p]) != 0);
                 tl_set(&m.tx_cut[p], t_ps, 0);
             }
             break;
@@ -1527,24 +1561,20 @@ int icn_model_reg_write(int addr, int data, int strb, int pslverr, long long t_p
 
     case 5:
         switch (off) {
-        case 0x008: tl_set(&m.cell_reserve, t_ps, v); break;
+        case 0x008: tl_set(&m.cell_reserve, t_ps, v & 0xfff); break;
         case 0x00c: tl_set(&m.desc_reserve, t_ps, v & 0x00ff0fff); break;
-        case 0x010: tl_set(&m.frame_limit, t_ps, v); break;
+        case 0x010: tl_set(&m.frame_limit, t_ps, v & 0xfff); break;
         default:
             if (off >= 0x020 && off < 0x040)
-                tl_set(&m.class_limit[(off - 0x020) / 4], t_ps, v);
+                tl_set(&m.class_limit[(off - 0x020) / 4], t_ps, v & 0xfff);
         }
         break;
 
     case 6:
         if (off == 0x000) {
             int len = (v >> 20) & 0xfff;
-            if (len < 60 || len > 1518) {
-                fail("HOST_TX_CTRL at %lld ps: length %d outside 60..1518, not modelled", t_ps,
-                     len);
-                return ICN_ERR;
-            }
             m.htx_open = 1;
+            m.htx_start = t_ps;
             m.htx_ctrl = v;
             m.htx_len = len;
             m.htx_words = 0;
@@ -1602,10 +1632,10 @@ int icn_model_reg_read(int addr, int data, int pslverr, long long t_ps)
         case 0x008: want = 1; mask = 1; break;
         case 0x00c: want = m.scratch; mask = ~0u; break;
         case 0x014: want = m.irq_enable; mask = 0x7f; break;
-        case 0x020: want = (unsigned)tl_now(&m.jabber_limit); mask = m.jabber_limit.n > 1 ? 0 : ~0u; break;
-        case 0x024: want = (unsigned)tl_now(&m.rx_timeout); mask = m.rx_timeout.n > 1 ? 0 : ~0u; break;
-        case 0x028: want = (unsigned)tl_now(&m.tx_stall); mask = m.tx_stall.n > 1 ? 0 : ~0u; break;
-        case 0x02c: want = (unsigned)tl_now(&m.tx_max_bytes); mask = m.tx_max_bytes.n > 1 ? 0 : ~0u; break;
+        case 0x020: want = (unsigned)tl_now(&m.jabber_limit); mask = ~0u; break;
+        case 0x024: want = (unsigned)tl_now(&m.rx_timeout); mask = ~0u; break;
+        case 0x028: want = (unsigned)tl_now(&m.tx_stall); mask = ~0u; break;
+        case 0x02c: want = (unsigned)tl_now(&m.tx_max_bytes); mask = ~0u; break;
         }
         break;
     case 1:
@@ -1651,14 +1681,14 @@ int icn_model_reg_read(int addr, int data, int pslverr, long long t_ps)
         break;
     case 5:
         switch (off) {
-        case 0x008: want = (unsigned)tl_now(&m.cell_reserve); mask = m.cell_reserve.n > 1 ? 0 : ~0u; break;
+        case 0x008: want = (unsigned)tl_now(&m.cell_reserve); mask = ~0u; break;
         case 0x00c: want = (unsigned)tl_now(&m.desc_reserve); mask = 0x00ff0fff; break;
-        case 0x010: want = (unsigned)tl_now(&m.frame_limit); mask = m.frame_limit.n > 1 ? 0 : ~0u; break;
+        case 0x010: want = (unsigned)tl_now(&m.frame_limit); mask = ~0u; break;
         default:
             if (off >= 0x020 && off < 0x040) {
                 timeline *tl = &m.class_limit[(off - 0x020) / 4];
                 want = (unsigned)tl_now(tl);
-                mask = tl->n > 1 ? 0 : ~0u;
+                mask = ~0u;
             }
         }
         break;
@@ -1686,36 +1716,75 @@ int icn_model_reg_read(int addr, int data, int pslverr, long long t_ps)
 /* Receive                                                                                    */
 /* ------------------------------------------------------------------------------------------ */
 
-/* Receive enable at t: PORT_CTRL bit 0 set and no jabber cut-off */
-static int rx_enabled(int port, ps_t t)
-{
-    return (tl_at(&m.port_ctrl[port], t) & 1) && !tl_at(&m.rx_cut[port], t);
-}
 
 /*
- * Receive enable as seen by a frame: sampled at its start for a cut-off, and anywhere from its
- * start to its enqueue for PORT_CTRL. Returns 1 enabled, 0 disabled, 2 either.
+ * Receive enable as seen by a frame, 1 enabled, 0 disabled, 2 either. Both are decided at the
+ * frame start, but a frame that started enabled is still dropped by a disable written before
+ * its header is parsed, which is up to the header window after its 64th byte (t_hdr). A
+ * cut-off or re-enable keeps the end window either side of the start because the model only
+ * estimates the line time of the jabber cut and the re-enable waits for rx_dv low.
  */
-static int rx_enable_seen(int port, ps_t t_start, ps_t t_end)
+static int rx_enable_seen(int port, ps_t t_start, ps_t t_hdr)
 {
     ps_t pts[32];
     int np = 0, i, on = 0, off = 0;
 
     pts[np++] = t_start;
-    for (i = 0; i < m.port_ctrl[port].n && np < 32; i++)
-        if (m.port_ctrl[port].p[i].t > t_start && m.port_ctrl[port].p[i].t <= t_end + m.end_window)
-            pts[np++] = m.port_ctrl[port].p[i].t;
     for (i = 0; i < m.rx_cut[port].n && np < 32; i++)
         if (m.rx_cut[port].p[i].t > t_start - m.end_window &&
             m.rx_cut[port].p[i].t <= t_start + m.end_window)
             pts[np++] = m.rx_cut[port].p[i].t;
     for (i = 0; i < np; i++) {
-        if (rx_enabled(port, pts[i]))
+        if (!tl_at(&m.rx_cut[port], pts[i]) && (tl_at(&m.port_ctrl[port], t_start) & 1))
             on = 1;
         else
             off = 1;
     }
+
+    /* Disable written while the frame was in progress */
+    if (on) {
+        const timeline *ctrl = &m.port_ctrl[port];
+        for (i = 1; i < ctrl->n; i++)
+            if (ctrl->p[i].t > t_start && ctrl->p[i].t <= t_hdr + m.hdr_window &&
+                !(ctrl->p[i].v & 1))
+                off = 1;
+    }
     return on && off ? 2 : on;
+}
+
+static int frame_holds_cells(const frame_t *f)
+{
+    int e;
+
+    if (f->line_reason)
+        return 0;
+    if (!f->resolved)
+        return 1;
+    for (e = 0; e < NPORT; e++)
+        if (f->copies[e] >= 0 && m.copies[f->copies[e]].state == CP_PENDING)
+            return 1;
+    return 0;
+}
+
+/*
+ * Whether the ingress writer of frame f may have found no free cell. We bound the cells in use
+ * from above: every earlier frame with a copy not yet seen leaving, and a maximum frame being
+ * received on every other port. One cell is the free list's tail and never handed out.
+ */
+static int buffer_may_fill(const frame_t *f)
+{
+    long long used = 0;
+    int i, p;
+
+    while (m.first_held < f->id && !frame_holds_cells(&m.frames[m.first_held]))
+        m.first_held++;
+    for (i = m.first_held; i < f->id; i++)
+        if (frame_holds_cells(&m.frames[i]))
+            used += cells_of(m.frames[i].len);
+    for (p = 0; p < NPORT; p++)
+        if (is_present(p) && p != f->port)
+            used += cells_of(FRAME_MAX);
+    return used + cells_of(f->len) > BUF_CELLS - 1;
 }
 
 int icn_model_rx(int port, const unsigned char *data, int len, int line_flags,
@@ -1724,7 +1793,7 @@ int icn_model_rx(int port, const unsigned char *data, int len, int line_flags,
     frame_t *f;
     int pre = (line_flags & ICN_LF_PRE_MASK) >> ICN_LF_PRE_SHIFT;
     int spur = port < TRUNK_BASE;
-    int enable, reason = RSN_OK;
+    int enable, jabber, reason = RSN_OK;
 
     if (port < 0 || port >= HOST || !is_present(port) || len < 0 || (len && !data)) {
         fail("rx: bad call, port %d, len %d", port, len);
@@ -1751,7 +1820,20 @@ int icn_model_rx(int port, const unsigned char *data, int len, int line_flags,
     if (!pre)
         pre = 7;
 
-    enable = rx_enable_seen(port, t_start_ps, t_end_ps);
+    enable = rx_enable_seen(port, t_start_ps, f->t_hdr);
+    jabber = spur && !(line_flags & ICN_LF_RX_RESET) &&
+             pre + 1 + len > tl_at(&m.jabber_limit, t_start_ps);
+
+    /* The guard cuts the port off even when receive is disabled or already cut off */
+    if (jabber) {
+        ps_t t_cut = t_start_ps + (tl_at(&m.jabber_limit, t_start_ps) + 1) * byte_ps(port);
+        int was_cut = (int)tl_at(&m.rx_cut[port], t_start_ps);
+        if (m.rx_cut[port].p[m.rx_cut[port].n - 1].t > t_cut)
+            t_cut = m.rx_cut[port].p[m.rx_cut[port].n - 1].t;
+        tl_set(&m.rx_cut[port], t_cut, 1);
+        cnt_add(port, MIB_RX_CUTOFF, !was_cut, 1);
+    }
+
     if (enable == 0) {
         cnt_add(port, DROP_BASE + RSN_RX_DISABLED, 1, 1);
         f->line_reason = RSN_RX_DISABLED;
@@ -1763,7 +1845,7 @@ int icn_model_rx(int port, const unsigned char *data, int len, int line_flags,
     /* Line checks in the order of precedence */
     if (line_flags & ICN_LF_RX_RESET)
         reason = RSN_RX_RESET;
-    else if (spur && pre + 1 + len > tl_at(&m.jabber_limit, t_start_ps))
+    else if (jabber)
         reason = RSN_JABBER;
     else if (line_flags & ICN_LF_TIMEOUT)
         reason = RSN_RX_TIMEOUT;
@@ -1776,12 +1858,6 @@ int icn_model_rx(int port, const unsigned char *data, int len, int line_flags,
     else if (!fcs_good(data, len))
         reason = RSN_FCS;
 
-    if (reason == RSN_JABBER) {
-        ps_t t_cut = t_start_ps + (tl_at(&m.jabber_limit, t_start_ps) + 1) * byte_ps(port);
-        tl_set(&m.rx_cut[port], t_cut, 1);
-        cnt_add(port, MIB_RX_CUTOFF, enable == 1, 1);
-    }
-
     if (reason) {
         f->line_reason = reason;
         f->resolved = 1;
@@ -1793,6 +1869,7 @@ int icn_model_rx(int port, const unsigned char *data, int len, int line_flags,
     }
 
     f->maybe_disabled = enable == 2;
+    f->maybe_nobuf = buffer_may_fill(f);
     cnt_add(port, MIB_RX_FRAMES, enable == 1, 1);
     cnt_add(port, SLOT_RX_OCTETS, enable == 1 ? len : 0, len);
 
@@ -1813,7 +1890,7 @@ int icn_model_rx(int port, const unsigned char *data, int len, int line_flags,
             if (!((((hc[i].vlan & m.present) >> port) & 1) && ((hc[i].vlan >> 30) & 1)))
                 continue;
             fdb_learn(mac_at(data + 6), hc[i].base.vid, port, t_end_ps,
-                      nok < nhc || !same_vid || enable == 2, &full_lo, &full_hi);
+                      nok < nhc || !same_vid || enable == 2 || f->maybe_nobuf, &full_lo, &full_hi);
             cnt_add(port, MIB_LEARN_FULL, full_lo, full_hi);
             if (same_vid && nok == nhc)
                 break;
@@ -1917,6 +1994,7 @@ static void tx_record(int port, ps_t t_start, int len, int cls, int copy)
     }
     m.txh[port][m.ntx[port]].t_start = t_start;
     m.txh[port][m.ntx[port]].t_end = t_start + (8 + len) * byte_ps(port);
+    m.txh[port][m.ntx[port]].len = len;
     m.txh[port][m.ntx[port]].cls = cls;
     m.txh[port][m.ntx[port]].copy = copy;
     m.ntx[port]++;
@@ -1926,7 +2004,7 @@ static void tx_record(int port, ps_t t_start, int len, int cls, int copy)
 static int check_timing(int port, const copy_t *c, const frame_t *f, int cls, ps_t t_start)
 {
     ps_t bt = byte_ps(port);
-    ps_t prev_end = PS_NEVER, t_ok = f->t_end;
+    ps_t prev_end = PS_NEVER, t_ok = f->t_end, lead;
     int i;
 
     for (i = m.ntx[port] - 1; i >= 0; i--)
@@ -1957,9 +2035,15 @@ static int check_timing(int port, const copy_t *c, const frame_t *f, int cls, ps
         return ICN_ERR;
     }
 
+    /*
+     * The scheduler picks a frame when the core has written the previous gap, which the line
+     * reaches 3 gap bytes in on a spur and 6 on a trunk. A lower class frame is therefore wrong
+     * only if this copy was surely enqueued before the earliest such pick.
+     */
+    lead = (12 - (port < TRUNK_BASE ? 3 : 6)) * bt;
     for (i = m.ntx[port] - 1; i >= 0; i--) {
         const tx_rec *r = &m.txh[port][i];
-        if (r->t_start <= c->t_ready + m.end_window)
+        if (r->t_start - lead <= c->t_ready + m.end_window)
             break;
         if (r->cls < cls) {
             fail("tx port %d: class %d frame at %lld ps went ahead of waiting class %d frame %d",
@@ -1968,6 +2052,41 @@ static int check_timing(int port, const copy_t *c, const frame_t *f, int cls, ps
         }
     }
     return ICN_OK;
+}
+
+/*
+ * Whether a transmission of len frame bytes from t_start runs past TX_MAX_BYTES, which counts
+ * preamble and SFD: 1 under every limit in force meanwhile, 0 under none, 2 under some.
+ */
+static int over_max_bytes(int port, int len, ps_t t_start)
+{
+    long long vals[8];
+    int n, i, over = 0, under = 0;
+
+    if (port >= TRUNK_BASE)
+        return 0;
+    n = tl_span(&m.tx_max_bytes, t_start, t_start + (8 + len) * byte_ps(port), vals, 8);
+    for (i = 0; i < n; i++) {
+        if (8 + len > vals[i])
+            over = 1;
+        else
+            under = 1;
+    }
+    return over && under ? 2 : over;
+}
+
+/* Byte-limit cut-off of the watchdog: counted, and the port stays down until re-enabled */
+static void byte_limit_cut(int port, ps_t t_start)
+{
+    ps_t t_cut = t_start + (tl_at(&m.tx_max_bytes, t_start) + 1) * byte_ps(port);
+    const timeline *cut = &m.tx_cut[port];
+
+    if (cut->p[cut->n - 1].t > t_cut)
+        t_cut = cut->p[cut->n - 1].t;
+    tl_set(&m.tx_cut[port], t_cut, 1);
+    cnt_add(port, MIB_TX_CUTOFF, 1, 1);
+    m.ever_down[port] = 1;
+    note("port %d: TX_MAX_BYTES cut-off at %lld ps", port, t_cut);
 }
 
 static int match_tx(int port, const unsigned char *data, int len, int line_flags, ps_t t_start,
@@ -1983,9 +2102,12 @@ static int match_tx(int port, const unsigned char *data, int len, int line_flags
     if (line_flags & ICN_LF_TX_ER) {
         for (q = m.qhead[port]; q < m.qlen[port]; q++) {
             c = &m.copies[m.queue[port][q]];
-            if (c->state == CP_PENDING && variant_match(c, data, len, 1) >= 0) {
+            if (c->state == CP_PENDING && (i = variant_match(c, data, len, 1)) >= 0) {
                 c->state = CP_ABANDONED;
-                tx_record(port, timed ? t_start : PS_NEVER, len, c->var[0].cls, -1);
+                tx_record(port, timed ? t_start : PS_NEVER, len, c->var[i].cls, -1);
+                if (timed && over_max_bytes(port, c->var[i].len, t_start) == 1 &&
+                    8 + len + 2 >= tl_at(&m.tx_max_bytes, t_start))
+                    byte_limit_cut(port, t_start);
                 note("port %d: copy of frame %d abandoned with tx_er", port, c->frame);
                 return ICN_OK;
             }
@@ -2039,6 +2161,12 @@ static int match_tx(int port, const unsigned char *data, int len, int line_flags
     f = &m.frames[c->frame];
     cls = c->var[bv].cls;
 
+    if (timed && over_max_bytes(port, len, t_start) == 1) {
+        fail("tx port %d at %lld ps: frame %d of %d bytes sent whole past TX_MAX_BYTES", port,
+             t_start, c->frame, len);
+        r = ICN_ERR;
+    }
+
     if (ingress >= 0 && f->port != ingress) {
         fail("host rx at %lld ps: frame %d came from port %d, HOST_RX_STATUS says %d", t_start,
              c->frame, f->port, ingress);
@@ -2071,9 +2199,6 @@ static int match_tx(int port, const unsigned char *data, int len, int line_flags
     while (m.qhead[port] < m.qlen[port] &&
            m.copies[m.queue[port][m.qhead[port]]].state != CP_PENDING)
         m.qhead[port]++;
-
-    cnt_add(port, MIB_TX_FRAMES, 1, 1);
-    cnt_add(port, SLOT_TX_OCTETS, len, len);
 
     if (timed && check_timing(port, c, f, cls, t_start) != ICN_OK)
         r = ICN_ERR;
@@ -2114,15 +2239,73 @@ static int congestion_word(int counter)
            counter == MIB_TX_UNDERRUN;
 }
 
+/* Some event that takes transmit down in [t1, t2]: reset, clock stop, cut-off or disable */
+static int tx_down_event_in(int port, ps_t t1, ps_t t2)
+{
+    const timeline *tls[3] = { &m.tx_reset[port], &m.tx_cut[port], &m.port_ctrl[port] };
+    int k, i;
+
+    for (k = 0; k < 3; k++)
+        for (i = 1; i < tls[k]->n; i++) {
+            const tl_point *pt = &tls[k]->p[i];
+            int down = k < 2 ? pt->v != 0 : !(pt->v & 2) && (tls[k]->p[i - 1].v & 2);
+            if (down && pt->t >= t1 && pt->t <= t2)
+                return 1;
+        }
+    return 0;
+}
+
+/*
+ * A frame that left whole still counts as PORT_DOWN when transmit goes down in the first gap
+ * bytes (3 on a spur, 6 on a trunk), because the core has not yet written the end of its gap.
+ * Half a byte time either side covers the sampling edges.
+ */
+static int gap_hazard(int port, const tx_rec *r)
+{
+    ps_t bt = byte_ps(port);
+    int gap = port < TRUNK_BASE ? 3 : 6;
+
+    if (r->t_start == PS_NEVER)
+        return 0;
+    return tx_down_event_in(port, r->t_end - bt / 2, r->t_end + gap * bt + bt / 2);
+}
+
+/* TX_FRAMES and TX_OCTETS of the frames sent whole on a port; the host port has none */
+static void tx_ranges(int port, range *frames, range *octets)
+{
+    int i;
+
+    frames->lo = frames->hi = octets->lo = octets->hi = 0;
+    if (port == HOST)
+        return;
+    for (i = 0; i < m.ntx[port]; i++) {
+        const tx_rec *r = &m.txh[port][i];
+        int sure;
+        if (r->copy < 0)
+            continue;
+        sure = !gap_hazard(port, r);
+        frames->lo += sure;
+        frames->hi += 1;
+        octets->lo += sure ? r->len : 0;
+        octets->hi += r->len;
+    }
+}
+
 /* Model range of one counter word */
 static range word_range(int port, int counter)
 {
     range r = { 0, 0 };
 
+    if (counter == MIB_TX_FRAMES) {
+        range oct;
+        tx_ranges(port, &r, &oct);
+        return r;
+    }
     if (counter == MIB_RX_OCTETS_LO || counter == MIB_RX_OCTETS_HI ||
         counter == MIB_TX_OCTETS_LO || counter == MIB_TX_OCTETS_HI) {
-        int slot = counter <= MIB_RX_OCTETS_HI ? SLOT_RX_OCTETS : SLOT_TX_OCTETS;
-        range w = m.cnt[port][slot];
+        range w = m.cnt[port][SLOT_RX_OCTETS], frames;
+        if (counter >= MIB_TX_OCTETS_LO)
+            tx_ranges(port, &frames, &w);
         if (counter == MIB_RX_OCTETS_HI || counter == MIB_TX_OCTETS_HI) {
             r.lo = w.lo >> 32;
             r.hi = w.hi >> 32;
@@ -2150,29 +2333,20 @@ int icn_model_counter(int port, int counter, long long dut_value)
     }
     m.dut[port][counter].given = 1;
     m.dut[port][counter].value = v;
+
+    /* An absent port has no queue, so only host copies sent to it count there */
+    if (congestion_word(counter) && !is_present(port)) {
+        long long want = counter == DROP_BASE + RSN_PORT_DOWN ? m.certain_drop[port][RSN_PORT_DOWN] : 0;
+        if (v != want) {
+            fail("counter %d of port %d (not present): DUT %lld, model %lld", counter, port, v, want);
+            return ICN_ERR;
+        }
+        return ICN_OK;
+    }
     if (congestion_word(counter))
         return ICN_OK;
 
     r = word_range(port, counter);
-    if (port == HOST && (counter == MIB_RX_FRAMES || counter == MIB_RX_OCTETS_LO ||
-                         counter == MIB_RX_OCTETS_HI))
-        r.lo = 0;
-    if (port == HOST && (counter == MIB_TX_FRAMES || counter == MIB_TX_OCTETS_LO ||
-                         counter == MIB_TX_OCTETS_HI)) {
-        int q, pend = 0;
-        long long oct = 0;
-        for (q = 0; q < m.qlen[HOST]; q++) {
-            copy_t *c = &m.copies[m.queue[HOST][q]];
-            if (c->state == CP_PENDING) {
-                pend++;
-                oct += c->var[0].len;
-            }
-        }
-        if (counter == MIB_TX_FRAMES)
-            r.hi += pend;
-        else if (counter == MIB_TX_OCTETS_LO)
-            r.hi += oct;
-    }
     if (v < (r.lo & 0xffffffffLL) || v > r.hi) {
         if (r.lo == r.hi)
             fail("counter %d of port %d: DUT %lld, model %lld", counter, port, v, r.lo);
@@ -2328,7 +2502,7 @@ static void reconcile(void)
         if (any_missing && !m.dut[e][DROP_BASE + RSN_NO_BUFFER].given) {
             int f;
             for (f = 0; f < m.nframes; f++)
-                if (m.frames[f].port == e && !m.frames[f].line_reason && !m.frames[f].host)
+                if (m.frames[f].port == e && !m.frames[f].line_reason && m.frames[f].maybe_nobuf)
                     break;
             if (f < m.nframes) {
                 fail("report: NO_BUFFER of port %d was never given, and copies are missing", e);
@@ -2363,6 +2537,9 @@ static void reconcile(void)
         nb_need_lo[e] = missing[e] + certain - counted[e];
         nb_need_hi[e] = missing[e] + certain + optional[e] + abandoned[e] + m.maybe_drop[e] -
                         counted[e];
+        for (i = 0; i < m.ntx[e]; i++)
+            if (m.txh[e][i].copy >= 0 && gap_hazard(e, &m.txh[e][i]))
+                nb_need_hi[e]++;
     }
 
     if (!any_nobuf) {
@@ -2380,9 +2557,11 @@ static void reconcile(void)
     nb_ngroups = 0;
     for (i = 0; i < m.nframes; i++) {
         const frame_t *f = &m.frames[i];
-        int mask = 0, delivered = 0, g;
-        if (f->line_reason || !f->resolved || f->host)
+        int mask = 0, delivered = 0, dropped = 0, g;
+        if (f->line_reason || !f->resolved || !f->maybe_nobuf)
             continue;
+        for (g = 0; g < f->nout; g++)
+            dropped |= f->out[g].reason != 0;
         for (e = 0; e < NPORT; e++) {
             if (f->copies[e] < 0)
                 continue;
@@ -2391,7 +2570,7 @@ static void reconcile(void)
             else if (m.copies[f->copies[e]].required)
                 mask |= 1 << e;
         }
-        if (delivered || !mask)
+        if (delivered || (!mask && !dropped))
             continue;
         for (g = 0; g < nb_ngroups; g++)
             if (nb_groups[g].port == f->port && nb_groups[g].mask == mask)

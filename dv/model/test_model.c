@@ -35,15 +35,24 @@ static int passed, failed;
 #define VLAN_MEMBERS     0x4004
 #define VLAN_UNTAGGED    0x4008
 #define VLAN_CMD         0x400c
+#define CELL_RESERVE     0x5008
+#define FRAME_LIMIT      0x5010
 #define CLASS_LIMIT(c)   (0x5020 + 4 * (c))
 #define HOST_TX_CTRL     0x6000
 #define HOST_TX_DATA     0x6004
+#define TX_MAX_BYTES     0x002c
+#define PORT_REENABLE(p) (0x1010 + 0x40 * (p))
 
 /* Counter words */
 #define RX_FRAMES   0
 #define RX_OCTETS   1
 #define TX_FRAMES   3
+#define TX_OCTETS   4
 #define TX_UNDERRUN 6
+#define RX_CUTOFF   7
+#define RX_REENABLE 8
+#define TX_CUTOFF   9
+#define TX_REENABLE 10
 #define LEARN_FULL  11
 #define DROP(r)     (32 + (r))
 #define FCS         1
@@ -437,12 +446,38 @@ static void test_ingress_drops(void)
     CHECK(icn_model_counter(7, RX_FRAMES, 0) == 0, "disabled port receives nothing");
 }
 
+/*
+ * Fills the buffer from trunk 12 with maximum frames for the static entry of MAC_C on 'port'.
+ * FILL frames of 12 cells and a maximum frame in flight on every other port leave fewer free
+ * cells than a 64-byte frame needs: 115 * 12 + 14 * 12 + 1 = 1549, over 1535.
+ */
+#define FILL 115
+
+static void fill_buffer(int port, unsigned char big[][1522], long long *t_end)
+{
+    int i;
+
+    wr(CLASS_LIMIT(0), 0xfff);
+    wr(FRAME_LIMIT, 0xfff);
+    wr(CELL_RESERVE, 0);
+    wr(FDB_MAC_LO, 0x000000c3);
+    wr(FDB_MAC_HI, 0x0200 | (1 << 16));
+    wr(FDB_PORTS, 1u << port);
+    wr(FDB_CMD, 2);
+    now += 20 * US;
+    for (i = 0; i < FILL; i++) {
+        frame(big[i], MAC_C, MAC_B, 1522, i);
+        t_end[i] = rx(12, big[i], 1522, 0);
+    }
+}
+
 /* Every missing copy is counted once, at egress or as NO_BUFFER */
 static void test_admission(void)
 {
     unsigned char f[3][64];
-    long long t[3];
-    int i;
+    static unsigned char big[FILL][1522];
+    long long t[3], fill_end[FILL];
+    int i, full;
 
     start(12, 2);
     vlan(1, (1 << 0) | (1 << 1) | (1 << 2), 0x7fff, 1);
@@ -481,23 +516,36 @@ static void test_admission(void)
     icn_model_counter(0, DROP(NO_BUFFER), 0);
     CHECK(icn_model_report("") == 1, "one copy unaccounted");
 
-    /* A whole frame lost as NO_BUFFER at ingress */
-    start(12, 2);
-    vlan(1, (1 << 0) | (1 << 1) | (1 << 2), 0x7fff, 1);
-    for (i = 0; i < 3; i++)
-        t[i] = rx(0, f[i], 64, 0);
-    tx(1, f[0], 64, t[0] + US);
-    tx(2, f[0], 64, t[0] + US);
-    tx(1, f[2], 64, t[2] + US);
-    tx(2, f[2], 64, t[2] + US);
-    for (i = 1; i <= 2; i++) {
-        icn_model_counter(i, DROP(ADMISSION), 0);
-        icn_model_counter(i, DROP(NO_DESC), 0);
-        icn_model_counter(i, DROP(PORT_DOWN), 0);
-        icn_model_counter(i, TX_UNDERRUN, 0);
+    /* A whole frame lost as NO_BUFFER at ingress, only possible with a full buffer */
+    for (full = 0; full < 2; full++) {
+        start(12, 2);
+        vlan(1, (1 << 0) | (1 << 1) | (1 << 2) | (1 << 3) | (1 << 12), 0x7fff, 1);
+        if (full)
+            fill_buffer(3, big, fill_end);
+        for (i = 0; i < 3; i++)
+            t[i] = rx(0, f[i], 64, 0);
+        tx(1, f[0], 64, t[0] + US);
+        tx(2, f[0], 64, t[0] + US);
+        tx(12, f[0], 64, t[0] + US);
+        tx(1, f[2], 64, t[2] + US);
+        tx(2, f[2], 64, t[2] + US);
+        tx(12, f[2], 64, t[2] + US);
+        if (full)
+            for (i = 0; i < FILL; i++)
+                out(3, big[i], 1522, fill_end[i]);
+        out(3, f[0], 64, t[0]);
+        out(3, f[2], 64, t[2]);
+        for (i = 1; i <= 12; i++) {
+            icn_model_counter(i, DROP(ADMISSION), 0);
+            icn_model_counter(i, DROP(NO_DESC), 0);
+            icn_model_counter(i, DROP(PORT_DOWN), 0);
+            icn_model_counter(i, TX_UNDERRUN, 0);
+        }
+        icn_model_counter(0, DROP(NO_BUFFER), 1);
+        icn_model_counter(12, DROP(NO_BUFFER), 0);
+        CHECK(icn_model_report("") == !full, full ? "second frame counted once as NO_BUFFER"
+                                                  : "NO_BUFFER with an empty buffer is wrong");
     }
-    icn_model_counter(0, DROP(NO_BUFFER), 1);
-    CHECK(icn_model_report("") == 0, "second frame counted once as NO_BUFFER");
 
     /* Class limit of 0 cells refuses every copy of class 0 for sure */
     start(12, 2);
@@ -756,6 +804,208 @@ static void test_tx_error(void)
     CHECK(icn_model_report("") == 0, "underrun accounts for the copy");
 }
 
+
+/* Host injection of len bytes with FCS; the host port appends its own */
+static void inject(const unsigned char *f, int len, unsigned mask, int cls)
+{
+    int i;
+
+    wr(HOST_TX_CTRL, mask | ((unsigned)cls << 16) | ((unsigned)(len - 4) << 20));
+    for (i = 0; i < (len - 4 + 3) / 4; i++)
+        wr(HOST_TX_DATA, f[4 * i] | (f[4 * i + 1] << 8) | (f[4 * i + 2] << 16) |
+                         ((unsigned)f[4 * i + 3] << 24));
+}
+
+/* The host port gets every frame as it arrived and has no transmit counters */
+static void test_host_port(void)
+{
+    unsigned char f[64];
+
+    start(12, 2);
+    vlan(10, 0x7007, 0x0007, 1);
+    wr(PORT_VLAN(0), 10 | (5 << 12));
+    frame(f, BCAST, MAC_A, 64, 150);
+    rx(0, f, 64, 0);
+    CHECK(icn_model_pending(14) == 1, "host is a tagged member of VID 10");
+    CHECK(icn_model_host_rx(f, 64, 0, now) == 0, "extracted untagged, as it came");
+    CHECK(icn_model_counter(14, TX_FRAMES, 0) == 0, "no TX_FRAMES on the host port");
+    CHECK(icn_model_counter(14, TX_OCTETS, 0) == 0, "no TX_OCTETS on the host port");
+    CHECK(icn_model_counter(14, TX_FRAMES, 1) != 0, "an extraction is not counted");
+
+    /* Layout configuration: bit 14 ignored, absent port 5 counts PORT_DOWN */
+    start(4, 1);
+    frame(f, MAC_A, MAC_B, 64, 151);
+    CHECK(icn_model_reg_write(HOST_TX_CTRL, (1 << 1) | (59u << 20), 0xf, 1, now) == 0,
+          "length 59 gets pslverr");
+    CHECK(icn_model_reg_write(HOST_TX_CTRL, (1 << 1) | (1519u << 20), 0xf, 0, now) != 0,
+          "length 1519 without pslverr is wrong");
+    inject(f, 64, (1 << 1) | (1 << 5) | (1 << 14), 0);
+    CHECK(icn_model_pending(-1) == 1 && icn_model_pending(1) == 1, "one copy, to port 1");
+    CHECK(icn_model_counter(14, RX_FRAMES, 1) == 0, "injected frame received at 14");
+    CHECK(icn_model_counter(14, RX_OCTETS, 64) == 0, "with its FCS");
+    CHECK(icn_model_counter(5, DROP(PORT_DOWN), 1) == 0, "absent port 5 PORT_DOWN");
+    CHECK(icn_model_counter(14, DROP(PORT_DOWN), 0) == 0, "nothing loops back to 14");
+}
+
+/* Receive disable at the frame start, and inside the header window */
+static void test_rx_disable(void)
+{
+    unsigned char f[200];
+    long long t0, t1, t_hdr;
+    int late;
+
+    for (late = 0; late < 2; late++) {
+        start(12, 2);
+        frame(f, BCAST, MAC_A, 200, 160);
+        t0 = now;
+        t1 = t0 + 208 * SPUR_BYTE;
+        t_hdr = t1 - (200 - 64) * SPUR_BYTE;
+        icn_model_reg_write(PORT_CTRL(4), 2, 0xf, 0, t_hdr + (late ? 3 : 1) * US);
+        icn_model_rx(4, f, 200, 0, t0, t1);
+        CHECK(icn_model_counter(4, RX_FRAMES, 1) == 0, "received whole");
+        if (late)
+            CHECK(icn_model_counter(4, RX_FRAMES, 0) != 0, "disable 3 us past the 64th byte");
+        else
+            CHECK(icn_model_counter(4, DROP(RX_DISABLED), 1) == 0, "or dropped inside the window");
+    }
+
+    start(12, 2);
+    wr(PORT_CTRL(4), 2);
+    t0 = now;
+    icn_model_reg_write(PORT_CTRL(4), 3, 0xf, 0, t0 + 10 * US);
+    icn_model_rx(4, f, 200, 0, t0, t0 + 208 * SPUR_BYTE);
+    CHECK(icn_model_counter(4, DROP(RX_DISABLED), 1) == 0, "decided at the start");
+    CHECK(icn_model_counter(4, RX_FRAMES, 0) == 0, "enable in mid-frame is too late");
+}
+
+/* Jabber while disabled still cuts off; re-enables count only after a cut-off */
+static void test_reenable(void)
+{
+    static unsigned char f[2100];
+
+    start(12, 2);
+    wr(PORT_REENABLE(5), 3);
+    CHECK(icn_model_counter(5, RX_REENABLE, 0) == 0, "receive was not cut off");
+    CHECK(icn_model_counter(5, TX_REENABLE, 0) == 0, "transmit was not cut off");
+    CHECK(icn_model_counter(5, RX_REENABLE, 1) != 0, "ignored re-enable is not counted");
+
+    wr(PORT_CTRL(3), 2);
+    frame(f, BCAST, MAC_A, 2100, 170);
+    rx(3, f, 2100, 0);
+    wr(PORT_CTRL(3), 3);
+    frame(f, BCAST, MAC_A, 64, 171);
+    rx(3, f, 64, 0);
+    CHECK(icn_model_counter(3, RX_CUTOFF, 1) == 0, "cut off while disabled");
+    CHECK(icn_model_counter(3, DROP(RX_DISABLED), 2) == 0, "both frames RX_DISABLED");
+    CHECK(icn_model_counter(3, DROP(5), 0) == 0, "no JABBER count");
+    wr(PORT_REENABLE(3), 1);
+    rx(3, f, 64, 0);
+    CHECK(icn_model_counter(3, RX_REENABLE, 1) == 0, "re-enable after the cut-off");
+    CHECK(icn_model_counter(3, RX_FRAMES, 1) == 0, "received after it");
+}
+
+/* A transmit reset in the first gap bytes may count a whole frame as PORT_DOWN */
+static void test_tx_gap(void)
+{
+    unsigned char f[64];
+    long long t, t_line;
+    int late;
+
+    for (late = 0; late < 2; late++) {
+        start(12, 2);
+        vlan(1, (1 << 0) | (1 << 1), 0x7fff, 1);
+        frame(f, BCAST, MAC_A, 64, 180);
+        t = rx(0, f, 64, 0);
+        tx(1, f, 64, t + US);
+        t_line = t + US + 72 * SPUR_BYTE;
+        icn_model_port_event(1, ICN_EV_TX_RESET_ON, t_line + (late ? 5 : 2) * SPUR_BYTE);
+        icn_model_port_event(1, ICN_EV_TX_RESET_OFF, t_line + 20 * SPUR_BYTE);
+        CHECK(icn_model_counter(1, TX_FRAMES, 1) == 0, "counted whole");
+        if (late) {
+            CHECK(icn_model_counter(1, TX_FRAMES, 0) != 0, "reset after gap byte 3");
+        } else {
+            CHECK(icn_model_counter(1, TX_FRAMES, 0) == 0, "or not, in gap byte 2");
+            icn_model_counter(1, DROP(ADMISSION), 0);
+            icn_model_counter(1, DROP(NO_DESC), 0);
+            icn_model_counter(1, DROP(PORT_DOWN), 1);
+            icn_model_counter(1, TX_UNDERRUN, 0);
+            icn_model_counter(0, DROP(NO_BUFFER), 0);
+            CHECK(icn_model_report("") == 0, "then as PORT_DOWN");
+        }
+    }
+}
+
+/* TX_MAX_BYTES counts preamble and SFD, and its cut-off takes the port down */
+static void test_tx_max_bytes(void)
+{
+    unsigned char f[200];
+    long long t;
+
+    start(12, 2);
+    vlan(1, (1 << 5) | (1 << 12), 0x7fff, 1);
+    wr(TX_MAX_BYTES, 0x10064);
+    CHECK(icn_model_reg_read(TX_MAX_BYTES, 100, 0, now) == 0, "16 bits wide");
+    frame(f, BCAST, MAC_A, 92, 190);
+    t = rx(12, f, 92, 0);
+    CHECK(out(5, f, 92, t) == 0, "92 + 8 bytes is not past 100");
+    frame(f, BCAST, MAC_A, 93, 191);
+    t = rx(12, f, 93, 0);
+    CHECK(out(5, f, 93, t) != 0, "93 + 8 bytes cannot leave whole");
+
+    start(12, 2);
+    vlan(1, (1 << 5) | (1 << 12), 0x7fff, 1);
+    wr(TX_MAX_BYTES, 100);
+    frame(f, BCAST, MAC_A, 200, 192);
+    t = rx(12, f, 200, 0);
+    CHECK(icn_model_tx(5, f, 92, ICN_LF_TX_ER, t + US) == 0, "cut with tx_er at the limit");
+    now = t + US + 200 * SPUR_BYTE;
+    frame(f, BCAST, MAC_B, 64, 193);
+    rx(12, f, 64, 0);
+    CHECK(icn_model_pending(5) == 0, "port down after the cut-off");
+    CHECK(icn_model_counter(5, TX_CUTOFF, 1) == 0, "TX_CUTOFF");
+    wr(PORT_REENABLE(5), 2);
+    CHECK(icn_model_counter(5, TX_REENABLE, 1) == 0, "TX_REENABLE");
+    icn_model_counter(5, DROP(ADMISSION), 0);
+    icn_model_counter(5, DROP(NO_DESC), 0);
+    icn_model_counter(5, DROP(PORT_DOWN), 2);
+    icn_model_counter(5, TX_UNDERRUN, 0);
+    icn_model_counter(12, DROP(NO_BUFFER), 0);
+    CHECK(icn_model_report("") == 0, "cut copy and the copy while down are PORT_DOWN");
+}
+
+/* A class 6 frame picked before a class 7 frame was enqueued may go first */
+static void test_priority_pick(void)
+{
+    unsigned char a[200], b[64], c[64], b_out[64], c_out[64];
+    long long ta, tc, a_end, tb;
+
+    start(12, 2);
+    vlan(1, (1 << 12) | (1 << 0), 0x7fff, 1);
+    frame(a, BCAST, MAC_A, 200, 200);
+    tagged(c, BCAST, MAC_A, 6, 1, 64, 201);
+    tagged(b, BCAST, MAC_B, 7, 1, 64, 202);
+    memcpy(b_out, b, 12);
+    memcpy(b_out + 12, b + 16, 44);
+    memset(b_out + 56, 0, 4);
+    fcs(b_out, 64);
+    memcpy(c_out, c, 12);
+    memcpy(c_out + 12, c + 16, 44);
+    memset(c_out + 56, 0, 4);
+    fcs(c_out, 64);
+    ta = rx(12, a, 200, 0);
+    tc = rx(12, c, 64, 0);
+    CHECK(tx(0, a, 200, ta + US) == 0, "first frame");
+    a_end = ta + US + 208 * SPUR_BYTE;
+
+    /* b ends 2 us into the gap, so it is enqueued by 4 us; c may be picked from 2.4 us */
+    tb = a_end + 2 * US;
+    now = tb - 72 * TRUNK_BYTE;
+    icn_model_rx(12, b, 64, 0, now, tb);
+    CHECK(tx(0, c_out, 64, a_end + 12 * SPUR_BYTE) == 0, "class 6 picked in the gap");
+    CHECK(out(0, b_out, 64, tb) == 0, "class 7 after it");
+    CHECK(tc < tb && icn_model_report("") == 0, "clean");
+}
+
 int main(void)
 {
     test_flood();
@@ -775,6 +1025,12 @@ int main(void)
     test_jabber();
     test_config_race();
     test_tx_error();
+    test_host_port();
+    test_rx_disable();
+    test_reenable();
+    test_tx_gap();
+    test_tx_max_bytes();
+    test_priority_pick();
     printf("%d passed, %d failed\n", passed, failed);
     return failed != 0;
 }
