@@ -119,7 +119,8 @@ The first matching row of this order wins: ``RX_DISABLED``, ``RX_RESET``, ``JABB
 frame starts, so a frame that starts while receive is disabled or cut off is counted that way
 whatever its content. A frame already being received when software disables receive is dropped
 as ``RX_DISABLED`` too if its header is parsed after the write, which happens up to 2 us after
-its 64th byte. The host port's receive enable drops injected frames the same way. A frame that passes all of these but finds no free cell is dropped as
+its 64th byte. The host port's receive enable drops injected frames the same way, an injected frame starting
+with its ``HOST_TX_CTRL`` write. A frame that passes all of these but finds no free cell is dropped as
 ``NO_BUFFER``, and its forwarding is not looked at.
 
 Forwarding
@@ -321,9 +322,9 @@ clock edge and no ``tx_er`` is sent. ``PORT_STATUS`` bit 3 is also set during a 
 and bit 2 during the reset walk.
 
 Each frame the MAC takes for transmission is counted once: as ``TX_FRAMES`` when the last byte
-of its 12-byte gap has been written, as ``TX_UNDERRUN``, or as ``PORT_DOWN``. A transmit reset
-or watchdog flush in the first 3 gap bytes on a spur (6 on a trunk) counts the frame as
-``PORT_DOWN`` even though it left whole, because the core cannot tell. A jabbering burst that
+of its 12-byte gap has been written, as ``TX_UNDERRUN``, or as ``PORT_DOWN``. A transmit reset,
+watchdog flush or transmit disable in the first 3 gap bytes on a spur (6 on a trunk) counts the
+frame as ``PORT_DOWN`` even though it left whole, because the core cannot tell. A jabbering burst that
 starts while receive is disabled still cuts the port off.
 
 Resets
