@@ -2036,11 +2036,11 @@ static int check_timing(int port, const copy_t *c, const frame_t *f, int cls, ps
     }
 
     /*
-     * The scheduler picks a frame when the core has written the previous gap, which the line
-     * reaches 3 gap bytes in on a spur and 6 on a trunk. A lower class frame is therefore wrong
-     * only if this copy was surely enqueued before the earliest such pick.
+     * A port picks its next frame no earlier than 2 us before that frame's start on the wire,
+     * the end of the previous gap. A lower class frame is therefore wrong only if this copy was
+     * surely enqueued before the earliest such pick.
      */
-    lead = (12 - (port < TRUNK_BASE ? 3 : 6)) * bt;
+    lead = 2000000;
     for (i = m.ntx[port] - 1; i >= 0; i--) {
         const tx_rec *r = &m.txh[port][i];
         if (r->t_start - lead <= c->t_ready + m.end_window)
