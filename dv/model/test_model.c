@@ -997,13 +997,30 @@ static void test_priority_pick(void)
     CHECK(tx(0, a, 200, ta + US) == 0, "first frame");
     a_end = ta + US + 208 * SPUR_BYTE;
 
-    /* b ends 2 us into the gap, so it is enqueued by 4 us; c may be picked from 2.4 us */
+    /*
+     * b ends 8 us into the 9.6 us gap, so it may be enqueued as late as 10 us, after the earliest
+     * pick of c at 7.6 us (2 us before c starts on the wire): c may go first
+     */
+    tb = a_end + 8 * US;
+    now = tb - 72 * TRUNK_BYTE;
+    icn_model_rx(12, b, 64, 0, now, tb);
+    CHECK(tx(0, c_out, 64, a_end + 12 * SPUR_BYTE) == 0, "class 6 picked late in the gap");
+    CHECK(out(0, b_out, 64, tb) == 0, "class 7 after it");
+    CHECK(tc < tb && icn_model_report("") == 0, "clean");
+
+    /* b ends 2 us into the gap, surely enqueued by 4 us, before any pick of c: b goes first */
+    start(12, 2);
+    vlan(1, (1 << 12) | (1 << 0), 0x7fff, 1);
+    ta = rx(12, a, 200, 0);
+    tc = rx(12, c, 64, 0);
+    CHECK(tx(0, a, 200, ta + US) == 0, "first frame again");
+    a_end = ta + US + 208 * SPUR_BYTE;
     tb = a_end + 2 * US;
     now = tb - 72 * TRUNK_BYTE;
     icn_model_rx(12, b, 64, 0, now, tb);
-    CHECK(tx(0, c_out, 64, a_end + 12 * SPUR_BYTE) == 0, "class 6 picked in the gap");
-    CHECK(out(0, b_out, 64, tb) == 0, "class 7 after it");
-    CHECK(tc < tb && icn_model_report("") == 0, "clean");
+    CHECK(tx(0, c_out, 64, a_end + 12 * SPUR_BYTE) == 0, "class 6 frame itself matches");
+    CHECK(out(0, b_out, 64, a_end + 12 * SPUR_BYTE + 84 * SPUR_BYTE) != 0,
+          "class 6 went ahead of an enqueued class 7");
 }
 
 int main(void)
