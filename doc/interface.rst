@@ -14,15 +14,15 @@ every gate is open.
 Parameters
 ----------
 
-=================  ============  ======================  =====================================
-Parameter          Full size     Layout configuration    Meaning
-=================  ============  ======================  =====================================
-``NUM_SPUR``       12            4                       spur ports present, from port 0
-``NUM_TRUNK``      2             1                       trunk ports present, from port 12
-``BUF_CELLS``      1,536         1,536                   128-byte buffer cells
-``NUM_DESC``       2,048         2,048                   queue descriptors
-``FDB_ENTRIES``    2,048         2,048                   FDB entries, 4 ways per bucket
-=================  ============  ======================  =====================================
+===============  =========  ====================  =================================
+Parameter        Full size  Layout configuration  Meaning
+===============  =========  ====================  =================================
+``NUM_SPUR``     12         4                     spur ports present, from port 0
+``NUM_TRUNK``    2          1                     trunk ports present, from port 12
+``BUF_CELLS``    1,536      1,536                 128-byte buffer cells
+``NUM_DESC``     2,048      2,048                 queue descriptors
+``FDB_ENTRIES``  2,048      2,048                 FDB entries, 4 ways per bucket
+===============  =========  ====================  =================================
 
 Port numbers never change with the configuration: spurs are 0 to 11, trunks 12 and 13, the host
 port 14. A port that is not present has no logic, is never a VLAN member in effect, and reads as
@@ -34,47 +34,47 @@ Ports
 Vectors of per-port signals put spur ``p`` at bit ``p`` (``mii_rxd[4p+3:4p]``) and trunk ``t``
 at bit ``t`` (port ``12 + t``).
 
-=====================  =====  ==============  ================================================
-Signal                 Dir    Clock           Meaning
-=====================  =====  ==============  ================================================
-``clk_core``           in                     400 MHz core clock, also the APB clock
-``rst_core_n``         in     async           core reset, active low
-``mii_rx_clk[p]``      in                     2.5 MHz receive clock from the PHY
-``mii_rxd[4p+:4]``     in     ``mii_rx_clk``  receive nibble
-``mii_rx_dv[p]``       in     ``mii_rx_clk``  receive data valid
-``mii_rx_er[p]``       in     ``mii_rx_clk``  receive error
-``mii_tx_clk[p]``      in                     2.5 MHz transmit clock from the PHY
-``mii_txd[4p+:4]``     out    ``mii_tx_clk``  transmit nibble
-``mii_tx_en[p]``       out    ``mii_tx_clk``  transmit enable
-``mii_tx_er[p]``       out    ``mii_tx_clk``  transmit error
-``rst_spur_rx_n[p]``   in     async           spur receive domain reset
-``rst_spur_tx_n[p]``   in     async           spur transmit domain reset
-``gmii_rx_clk[t]``     in                     125 MHz receive clock
-``gmii_rxd[8t+:8]``    in     ``gmii_rx_clk`` receive byte
-``gmii_rx_dv[t]``      in     ``gmii_rx_clk`` receive data valid
-``gmii_rx_er[t]``      in     ``gmii_rx_clk`` receive error
-``gmii_tx_clk[t]``     in                     125 MHz transmit reference
-``gmii_gtx_clk[t]``    out                    ``gmii_tx_clk`` forwarded to the PHY
-``gmii_txd[8t+:8]``    out    ``gmii_tx_clk`` transmit byte
-``gmii_tx_en[t]``      out    ``gmii_tx_clk`` transmit enable
-``gmii_tx_er[t]``      out    ``gmii_tx_clk`` transmit error
-``rst_trunk_rx_n[t]``  in     async           trunk receive domain reset
-``rst_trunk_tx_n[t]``  in     async           trunk transmit domain reset
-``apb_psel``           in     ``clk_core``    APB select
-``apb_penable``        in     ``clk_core``    APB enable
-``apb_pwrite``         in     ``clk_core``    APB write
-``apb_paddr[15:0]``    in     ``clk_core``    byte address, bits 1:0 ignored
-``apb_pwdata[31:0]``   in     ``clk_core``    write data
-``apb_pstrb[3:0]``     in     ``clk_core``    write strobes
-``apb_prdata[31:0]``   out    ``clk_core``    read data
-``apb_pready``         out    ``clk_core``    transfer done
-``apb_pslverr``        out    ``clk_core``    transfer error, with ``apb_pready``
-``irq``                out    ``clk_core``    interrupt, active high level
-``ptp_pps``            out    ``clk_core``    1PPS
-``ptp_time_sec[47:0]`` out    ``clk_core``    PTP seconds
-``ptp_time_ns[29:0]``  out    ``clk_core``    PTP nanoseconds
-``ptp_time_valid``     out    ``clk_core``    time has been set since reset
-=====================  =====  ==============  ================================================
+==========================  ============  ==============  ======================================
+Signal                      Dir           Clock           Meaning
+==========================  ============  ==============  ======================================
+``clk_core``                in                            400 MHz core clock, also the APB clock
+``rst_core_n``              in            async           core reset, active low
+``mii_rx_clk[p]``           in                            2.5 MHz receive clock from the PHY
+``mii_rxd[4p+:4]``          in            ``mii_rx_clk``  receive nibble
+``mii_rx_dv[p]``            in            ``mii_rx_clk``  receive data valid
+``mii_rx_er[p]``            in            ``mii_rx_clk``  receive error
+``mii_tx_clk[p]``           in                            2.5 MHz transmit clock from the PHY
+``mii_txd[4p+:4]``          out           ``mii_tx_clk``  transmit nibble
+``mii_tx_en[p]``            out           ``mii_tx_clk``  transmit enable
+``mii_tx_er[p]``            out           ``mii_tx_clk``  transmit error
+``rst_spur_rx_n[p]``        in            async           spur receive domain reset
+``rst_spur_tx_n[p]``        in            async           spur transmit domain reset
+``gmii_rx_clk[t]``          in                            125 MHz receive clock
+``gmii_rxd[8t+:8]``         in                            ``gmii_rx_clk`` receive byte
+``gmii_rx_dv[t]``           in                            ``gmii_rx_clk`` receive data valid
+``gmii_rx_er[t]``           in                            ``gmii_rx_clk`` receive error
+``gmii_tx_clk[t]``          in                            125 MHz transmit reference
+``gmii_gtx_clk[t]``         out                           ``gmii_tx_clk`` forwarded to the PHY
+``gmii_txd[8t+:8]``         out                           ``gmii_tx_clk`` transmit byte
+``gmii_tx_en[t]``           out                           ``gmii_tx_clk`` transmit enable
+``gmii_tx_er[t]``           out                           ``gmii_tx_clk`` transmit error
+``rst_trunk_rx_n[t]``       in            async           trunk receive domain reset
+``rst_trunk_tx_n[t]``       in            async           trunk transmit domain reset
+``apb_psel``                in            ``clk_core``    APB select
+``apb_penable``             in            ``clk_core``    APB enable
+``apb_pwrite``              in            ``clk_core``    APB write
+``apb_paddr[15:0]``         in            ``clk_core``    byte address, bits 1:0 ignored
+``apb_pwdata[31:0]``        in            ``clk_core``    write data
+``apb_pstrb[3:0]``          in            ``clk_core``    write strobes
+``apb_prdata[31:0]``        out           ``clk_core``    read data
+``apb_pready``              out           ``clk_core``    transfer done
+``apb_pslverr``             out           ``clk_core``    transfer error, with ``apb_pready``
+``irq``                     out           ``clk_core``    interrupt, active high level
+``ptp_pps``                 out           ``clk_core``    1PPS
+``ptp_time_sec[47:0]`` out  ``clk_core``                  PTP seconds
+``ptp_time_ns[29:0]``       out           ``clk_core``    PTP nanoseconds
+``ptp_time_valid``          out           ``clk_core``    time has been set since reset
+==========================  ============  ==============  ======================================
 
 Line timing
 -----------
@@ -100,19 +100,19 @@ between frames. The FCS is the IEEE 802.3 CRC-32 over the frame.
 
 A received frame is discarded and counted at its ingress port when:
 
-==================  =====================================================================
-Reason              Condition
-==================  =====================================================================
-``FCS``             the FCS is wrong, and none of the reasons below applies
-``RUNT``            fewer than 64 bytes after the SFD, or a burst that ends on a nibble
-                    boundary that is not a byte boundary
-``OVERSIZE``        more than 1,522 bytes after the SFD
-``RX_ERROR``        ``rx_er`` high while ``rx_dv`` is high
-``JABBER``          cut off by the jabber guard
-``RX_TIMEOUT``      cut off by the receive timeout
-``RX_RESET``        the port's receive domain was reset in mid-frame
-``RX_DISABLED``     receive is disabled or cut off for the port
-==================  =====================================================================
+===============  ===================================================================
+Reason           Condition
+===============  ===================================================================
+``FCS``          the FCS is wrong, and none of the reasons below applies
+``RUNT``         fewer than 64 bytes after the SFD, or a burst that ends on a nibble
+                 boundary that is not a byte boundary
+``OVERSIZE``     more than 1,522 bytes after the SFD
+``RX_ERROR``     ``rx_er`` high while ``rx_dv`` is high
+``JABBER``       cut off by the jabber guard
+``RX_TIMEOUT``   cut off by the receive timeout
+``RX_RESET``     the port's receive domain was reset in mid-frame
+``RX_DISABLED``  receive is disabled or cut off for the port
+===============  ===================================================================
 
 The first matching row of this order wins: ``RX_DISABLED``, ``RX_RESET``, ``JABBER``,
 ``RX_TIMEOUT``, ``RX_ERROR``, ``OVERSIZE``, ``RUNT``, ``FCS``. ``RX_DISABLED`` is decided when the
@@ -258,31 +258,31 @@ enqueued, a copy flushed from its queue, and a copy abandoned in mid-transmissio
 cut-off, reset or disable are all counted as ``PORT_DOWN`` at the egress port. Reasons of the whole frame are counted at the ingress port, reasons
 of one copy at the egress port.
 
-==============  ====  ===========  ===========================================================
-Reason          Code  Counted at   Cause
-==============  ====  ===========  ===========================================================
-``FCS``         1     ingress      bad FCS
-``RUNT``        2     ingress      too short
-``OVERSIZE``    3     ingress      too long
-``RX_ERROR``    4     ingress      receive error signalled by the PHY
-``JABBER``      5     ingress      jabber cut-off
-``RX_TIMEOUT``  6     ingress      receive timeout
-``REASSEMBLY``  7     ingress      not used yet
-``RX_RESET``    8     ingress      receive domain reset in mid-frame
-``VLAN_INGRESS`` 9    ingress      ingress port not a member of the VID
-``NO_DEST``     10    ingress      empty destination mask
-``NO_BUFFER``   11    ingress      no free cell
-``ADMISSION``   12    egress       queue or class limit, or cell reserve
-``NO_DESC``     13    egress       no free descriptor
-``MAX_SDU``     14    ingress      not used yet
-``BLOCKED``     15    ingress      not used yet
-``GATE_CLOSED`` 16    ingress      not used yet
-``METER_RED``   17    ingress      not used yet
-``FRER_DUP``    18    ingress      not used yet
-``FRER_ROGUE``  19    ingress      not used yet
-``PORT_DOWN``   20    egress       egress port down, or flushed from its queue
-``RX_DISABLED`` 21    ingress      receive disabled or cut off
-==============  ====  ===========  ===========================================================
+================  ====  ==========  ===========================================
+Reason            Code  Counted at  Cause
+================  ====  ==========  ===========================================
+``FCS``           1     ingress     bad FCS
+``RUNT``          2     ingress     too short
+``OVERSIZE``      3     ingress     too long
+``RX_ERROR``      4     ingress     receive error signalled by the PHY
+``JABBER``        5     ingress     jabber cut-off
+``RX_TIMEOUT``    6     ingress     receive timeout
+``REASSEMBLY``    7     ingress     not used yet
+``RX_RESET``      8     ingress     receive domain reset in mid-frame
+``VLAN_INGRESS``  9     ingress     ingress port not a member of the VID
+``NO_DEST``       10    ingress     empty destination mask
+``NO_BUFFER``     11    ingress     no free cell
+``ADMISSION``     12    egress      queue or class limit, or cell reserve
+``NO_DESC``       13    egress      no free descriptor
+``MAX_SDU``       14    ingress     not used yet
+``BLOCKED``       15    ingress     not used yet
+``GATE_CLOSED``   16    ingress     not used yet
+``METER_RED``     17    ingress     not used yet
+``FRER_DUP``      18    ingress     not used yet
+``FRER_ROGUE``    19    ingress     not used yet
+``PORT_DOWN``     20    egress      egress port down, or flushed from its queue
+``RX_DISABLED``   21    ingress     receive disabled or cut off
+================  ====  ==========  ===========================================
 
 Port guards
 -----------
@@ -404,52 +404,52 @@ values are given in hexadecimal. Table accesses add wait states.
 Global (0x0000)
 ~~~~~~~~~~~~~~~
 
-======  ==============  ====  ===========  ==============================================
-Offset  Name            Type  Reset        Fields
-======  ==============  ====  ===========  ==============================================
-0x000   ``ID``          RO    49434E54     identification
-0x004   ``VERSION``     RO    00010000     release
-0x008   ``STATUS``      RO    00000001     bit 0: init walk done
-0x00C   ``SCRATCH``     RW    00000000     free for software
-0x010   ``IRQ_STATUS``  W1C   00000000     interrupt status, bits below
-0x014   ``IRQ_ENABLE``  RW    00000000     enable per status bit
-0x020   ``JABBER_LIMIT`` RW   000007D0     bytes per receive burst (spurs)
-0x024   ``RX_TIMEOUT``  RW    00000640     core cycles without a nibble (spurs)
-0x028   ``TX_STALL``    RW    00000640     core cycles the transmit FIFO may stall (spurs)
-0x02C   ``TX_MAX_BYTES`` RW   00000640     bytes of one transmission (spurs)
-======  ==============  ====  ===========  ==============================================
+======  ===================  ====  ========  ===============================================
+Offset  Name                 Type  Reset     Fields
+======  ===================  ====  ========  ===============================================
+0x000   ``ID``               RO    49434E54  identification
+0x004   ``VERSION``          RO    00010000  release
+0x008   ``STATUS``           RO    00000001  bit 0: init walk done
+0x00C   ``SCRATCH``          RW    00000000  free for software
+0x010   ``IRQ_STATUS``       W1C   00000000  interrupt status, bits below
+0x014   ``IRQ_ENABLE``       RW    00000000  enable per status bit
+0x020   ``JABBER_LIMIT`` RW        000007D0  bytes per receive burst (spurs)
+0x024   ``RX_TIMEOUT``       RW    00000640  core cycles without a nibble (spurs)
+0x028   ``TX_STALL``         RW    00000640  core cycles the transmit FIFO may stall (spurs)
+0x02C   ``TX_MAX_BYTES`` RW        00000640  bytes of one transmission (spurs)
+======  ===================  ====  ========  ===============================================
 
 ``irq`` is high while any enabled status bit is set. Status bits are set by their event and
 cleared by writing 1. The write takes effect in the cycle before ``apb_pready`` rises, and an
 event in that same cycle leaves the bit set.
 
-===  ===============  =====================================================
-Bit  Name             Set when
-===  ===============  =====================================================
-0    ``RX_CUTOFF``    a jabber guard cuts a port off
-1    ``TX_CUTOFF``    a transmit watchdog cuts a port off
-2    ``FDB_DONE``     a software FDB command finishes
-3    ``HOST_RX``      a frame becomes ready for extraction
-4    ``HOST_TX``      an injected frame has been handed to the buffer
-5    ``PPS``          the PTP clock passes a second boundary
-6    ``LEARN_FULL``   a learn finds its bucket full
-===  ===============  =====================================================
+===  ==============  ===============================================
+Bit  Name            Set when
+===  ==============  ===============================================
+0    ``RX_CUTOFF``   a jabber guard cuts a port off
+1    ``TX_CUTOFF``   a transmit watchdog cuts a port off
+2    ``FDB_DONE``    a software FDB command finishes
+3    ``HOST_RX``     a frame becomes ready for extraction
+4    ``HOST_TX``     an injected frame has been handed to the buffer
+5    ``PPS``         the PTP clock passes a second boundary
+6    ``LEARN_FULL``  a learn finds its bucket full
+===  ==============  ===============================================
 
 Ports (0x1000)
 ~~~~~~~~~~~~~~
 
 Port ``p`` has a block at 0x1000 + 0x40 * p, for p from 0 to 14.
 
-======  ================  ====  ========  ======================================================
-Offset  Name              Type  Reset     Fields
-======  ================  ====  ========  ======================================================
-0x00    ``PORT_CTRL``     RW    00000003  bit 0: receive enable, bit 1: transmit enable
-0x04    ``PORT_VLAN``     RW    00000001  bits 11:0: PVID, bits 14:12: default PCP
-0x08    ``PORT_PCP_MAP``  RW    00FAC688  traffic class of PCP n in bits 3n+2:3n
-0x0C    ``PORT_STATUS``   RO    varies    bit 0: receive cut off, bit 1: transmit cut off,
-                                          bit 2: receive in reset, bit 3: transmit in reset
-0x10    ``PORT_REENABLE`` WO    00000000  write 1 to bit 0 (receive) or bit 1 (transmit)
-======  ================  ====  ========  ======================================================
+======  =================  ====  ========  =================================================
+Offset  Name               Type  Reset     Fields
+======  =================  ====  ========  =================================================
+0x00    ``PORT_CTRL``      RW    00000003  bit 0: receive enable, bit 1: transmit enable
+0x04    ``PORT_VLAN``      RW    00000001  bits 11:0: PVID, bits 14:12: default PCP
+0x08    ``PORT_PCP_MAP``   RW    00FAC688  traffic class of PCP n in bits 3n+2:3n
+0x0C    ``PORT_STATUS``    RO    varies    bit 0: receive cut off, bit 1: transmit cut off,
+                                           bit 2: receive in reset, bit 3: transmit in reset
+0x10    ``PORT_REENABLE``  WO    00000000  write 1 to bit 0 (receive) or bit 1 (transmit)
+======  =================  ====  ========  =================================================
 
 A port with transmit disabled is down, as after a watchdog cut-off, and setting the enable
 again brings it up without a ``PORT_REENABLE`` write, which only undoes a cut-off. A port with
@@ -463,21 +463,21 @@ to 63 are not mapped and answer ``pslverr``. Counters count from 0 after the
 reset walk, wrap at 2^32 and are read only. A read of a low octet word latches the high word,
 which the next read of the high word of the same pair returns, so the pair reads consistently.
 
-=======  ===================  ================================================================
-Counter  Name                 Counts
-=======  ===================  ================================================================
-0        ``RX_FRAMES``        frames received with good FCS and legal length
-1, 2     ``RX_OCTETS``        their bytes, DA to FCS, low and high word
-3        ``TX_FRAMES``        frames transmitted whole
-4, 5     ``TX_OCTETS``        their bytes, DA to FCS, low and high word
-6        ``TX_UNDERRUN``      frames cut by an empty transmit FIFO
-7        ``RX_CUTOFF``        jabber cut-offs
-8        ``RX_REENABLE``      receive re-enables
-9        ``TX_CUTOFF``        watchdog cut-offs
-10       ``TX_REENABLE``      transmit re-enables
-11       ``LEARN_FULL``       learns dropped for a full bucket
-32 + r   ``DROP`` r           frames or copies dropped with reason code r
-=======  ===================  ================================================================
+=======  ===============  ==============================================
+Counter  Name             Counts
+=======  ===============  ==============================================
+0        ``RX_FRAMES``    frames received with good FCS and legal length
+1, 2     ``RX_OCTETS``    their bytes, DA to FCS, low and high word
+3        ``TX_FRAMES``    frames transmitted whole
+4, 5     ``TX_OCTETS``    their bytes, DA to FCS, low and high word
+6        ``TX_UNDERRUN``  frames cut by an empty transmit FIFO
+7        ``RX_CUTOFF``    jabber cut-offs
+8        ``RX_REENABLE``  receive re-enables
+9        ``TX_CUTOFF``    watchdog cut-offs
+10       ``TX_REENABLE``  transmit re-enables
+11       ``LEARN_FULL``   learns dropped for a full bucket
+32 + r   ``DROP`` r       frames or copies dropped with reason code r
+=======  ===============  ==============================================
 
 A counter read and an increment of the same counter in the same cycle are both kept. The read
 returns the value from before or after the increment, and which one is free.
@@ -485,22 +485,22 @@ returns the value from before or after the increment, and which one is free.
 FDB (0x3000)
 ~~~~~~~~~~~~
 
-======  ==============  ====  ========  ========================================================
-Offset  Name            Type  Reset     Fields
-======  ==============  ====  ========  ========================================================
-0x00    ``FDB_MAC_LO``  RW    0         MAC bits 31:0
-0x04    ``FDB_MAC_HI``  RW    0         bits 15:0: MAC bits 47:32, bits 27:16: VID
-0x08    ``FDB_PORTS``   RW    0         bits 14:0: port mask, bit 28: valid, bits 30:29: age,
-                                        bit 31: static
-0x0C    ``FDB_CMD``     RW    0         bits 3:0: operation, bits 26:16: entry index
-                                        (bucket * 4 + way) for READ; a write starts it
-0x10    ``FDB_STATUS``  RO    0         bit 0: busy, bit 1: found, bit 2: bucket full
-0x14    ``FDB_AGE_TIME`` RW   0000012C  aging period in microseconds, 0 stops aging
-======  ==============  ====  ========  ========================================================
+======  ===================  ====  ========  =====================================================
+Offset  Name                 Type  Reset     Fields
+======  ===================  ====  ========  =====================================================
+0x00    ``FDB_MAC_LO``       RW    0         MAC bits 31:0
+0x04    ``FDB_MAC_HI``       RW    0         bits 15:0: MAC bits 47:32, bits 27:16: VID
+0x08    ``FDB_PORTS``        RW    0         bits 14:0: port mask, bit 28: valid, bits 30:29: age,
+                                             bit 31: static
+0x0C    ``FDB_CMD``          RW    0         bits 3:0: operation, bits 26:16: entry index
+                                             (bucket * 4 + way) for READ; a write starts it
+0x10    ``FDB_STATUS``       RO    0         bit 0: busy, bit 1: found, bit 2: bucket full
+0x14    ``FDB_AGE_TIME`` RW        0000012C  aging period in microseconds, 0 stops aging
+======  ===================  ====  ========  =====================================================
 
-=========  ====  ===========================================================================
+=========  ====  =============================================================================
 Operation  Code  Action
-=========  ====  ===========================================================================
+=========  ====  =============================================================================
 LOOKUP     1     find MAC and VID; on a hit, found is set and the entry is loaded into the
                  registers
 WRITE      2     install a static entry with ``FDB_PORTS`` mask; an existing entry of the key
@@ -509,7 +509,7 @@ WRITE      2     install a static entry with ``FDB_PORTS`` mask; an existing ent
 DELETE     3     remove the entry of MAC and VID, static or dynamic; found tells if it existed
 READ       4     load the entry at the index into the registers, valid or not
 FLUSH      5     remove every dynamic entry whose mask shares a port with ``FDB_PORTS``
-=========  ====  ===========================================================================
+=========  ====  =============================================================================
 
 WRITE sets found when it replaced an entry of the same key, and bucket full when it failed.
 DELETE sets found when the entry existed. LOOKUP and READ set found on a valid entry. FLUSH
@@ -522,15 +522,15 @@ aging.
 VLAN (0x4000)
 ~~~~~~~~~~~~~
 
-======  =================  ====  =====  =======================================================
+======  =================  ====  =====  ============================================
 Offset  Name               Type  Reset  Fields
-======  =================  ====  =====  =======================================================
+======  =================  ====  =====  ============================================
 0x00    ``VLAN_VID``       RW    0      bits 11:0: VID of the next command
 0x04    ``VLAN_MEMBERS``   RW    0      bits 14:0: member mask, bit 31: learn enable
 0x08    ``VLAN_UNTAGGED``  RW    0      bits 14:0: untagged mask
 0x0C    ``VLAN_CMD``       WO    0      write 1: read entry into the registers,
                                         write 2: write the registers into the entry
-======  =================  ====  =====  =======================================================
+======  =================  ====  =====  ============================================
 
 The access completes when the table has been read or written. A frame whose header is parsed
 before a write uses the old entry, and one parsed after it the new entry.
@@ -538,19 +538,19 @@ before a write uses the old entry, and one parsed after it the new entry.
 Buffer and queues (0x5000)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-======  =======================  ====  ========  ================================================
-Offset  Name                     Type  Reset     Fields
-======  =======================  ====  ========  ================================================
-0x000   ``FREE_CELLS``           RO    varies    free cells, see below
-0x004   ``FREE_DESC``            RO    varies    free descriptors, not counting reservations
-0x008   ``CELL_RESERVE``         RW    00000010  free cells below which copies are refused
-0x00C   ``DESC_RESERVE``         RW    00C00040  bits 11:0: descriptors kept back,
-                                                 bits 23:16: ``DESC_RESERVE_CLASSES``
-0x010   ``FRAME_LIMIT``          RW    00000100  frames per queue
-0x020   ``CLASS_LIMIT`` c        RW    00000100  at 0x020 + 4c: cells per queue of class c
-0x400   ``QUEUE_DEPTH`` q        RO    0         at 0x400 + 4q, q = 8 * port + class:
-                                                 bits 11:0 cells, bits 27:16 frames
-======  =======================  ====  ========  ================================================
+======  =================  ====  ========  ===========================================
+Offset  Name               Type  Reset     Fields
+======  =================  ====  ========  ===========================================
+0x000   ``FREE_CELLS``     RO    varies    free cells, see below
+0x004   ``FREE_DESC``      RO    varies    free descriptors, not counting reservations
+0x008   ``CELL_RESERVE``   RW    00000010  free cells below which copies are refused
+0x00C   ``DESC_RESERVE``   RW    00C00040  bits 11:0: descriptors kept back,
+                                           bits 23:16: ``DESC_RESERVE_CLASSES``
+0x010   ``FRAME_LIMIT``    RW    00000100  frames per queue
+0x020   ``CLASS_LIMIT`` c  RW    00000100  at 0x020 + 4c: cells per queue of class c
+0x400   ``QUEUE_DEPTH`` q  RO    0         at 0x400 + 4q, q = 8 * port + class:
+                                           bits 11:0 cells, bits 27:16 frames
+======  =================  ====  ========  ===========================================
 
 ``FREE_CELLS`` counts every cell that can still be handed out. The free list keeps one cell as
 its tail, which is never counted, and every present ingress writer holds one spare cell, which
@@ -567,37 +567,37 @@ removes nothing.
 Host port (0x6000)
 ~~~~~~~~~~~~~~~~~~
 
-======  ===================  ====  =====  ====================================================
-Offset  Name                 Type  Reset  Fields
-======  ===================  ====  =====  ====================================================
-0x000   ``HOST_TX_CTRL``     WO    0      bits 14:0: mask, bits 18:16: class,
-                                          bits 31:20: length without FCS
-0x004   ``HOST_TX_DATA``     WO    0      next four frame bytes
-0x008   ``HOST_TX_STATUS``   RO    0      bit 0: busy
-0x010   ``HOST_RX_STATUS``   RO    0      bit 0: frame ready, bits 14:4: length with FCS,
-                                          bits 19:16: ingress port
-0x014   ``HOST_RX_DATA``     RO    0      next four frame bytes; 0 past the end
-0x018   ``HOST_RX_POP``      WO    0      any write: drop the current frame
-======  ===================  ====  =====  ====================================================
+======  ==================  ====  =====  ===============================================
+Offset  Name                Type  Reset  Fields
+======  ==================  ====  =====  ===============================================
+0x000   ``HOST_TX_CTRL``    WO    0      bits 14:0: mask, bits 18:16: class,
+                                         bits 31:20: length without FCS
+0x004   ``HOST_TX_DATA``    WO    0      next four frame bytes
+0x008   ``HOST_TX_STATUS``  RO    0      bit 0: busy
+0x010   ``HOST_RX_STATUS``  RO    0      bit 0: frame ready, bits 14:4: length with FCS,
+                                         bits 19:16: ingress port
+0x014   ``HOST_RX_DATA``    RO    0      next four frame bytes; 0 past the end
+0x018   ``HOST_RX_POP``     WO    0      any write: drop the current frame
+======  ==================  ====  =====  ===============================================
 
 Time (0x7000)
 ~~~~~~~~~~~~~
 
-======  ======================  ====  ========  ==============================================
-Offset  Name                    Type  Reset     Fields
-======  ======================  ====  ========  ==============================================
-0x000   ``TIME_SEC_HI``         RO    0         captured seconds bits 47:32
-0x004   ``TIME_SEC_LO``         RO    0         captured seconds bits 31:0
-0x008   ``TIME_NS``             RO    0         captured nanoseconds
-0x00C   ``TIME_INCR_NS``        RW    00000002  nanoseconds added per cycle, bits 7:0
-0x010   ``TIME_INCR_FRAC``      RW    80000000  fraction added per cycle
-0x014   ``TIME_OFFSET``         RW    0         signed nanoseconds for the add command
-0x018   ``TIME_CMD``            WO    0         bit 0: capture, bit 1: set, bit 2: add offset
-0x01C   ``TIME_PPS_WIDTH``      RW    05F5E100  1PPS high time in nanoseconds
-0x020   ``TIME_SET_SEC_HI``     RW    0         seconds bits 47:32 for the set command
-0x024   ``TIME_SET_SEC_LO``     RW    0         seconds bits 31:0 for the set command
-0x028   ``TIME_SET_NS``         RW    0         nanoseconds for the set command
-======  ======================  ====  ========  ==============================================
+======  ===================  ====  ========  =============================================
+Offset  Name                 Type  Reset     Fields
+======  ===================  ====  ========  =============================================
+0x000   ``TIME_SEC_HI``      RO    0         captured seconds bits 47:32
+0x004   ``TIME_SEC_LO``      RO    0         captured seconds bits 31:0
+0x008   ``TIME_NS``          RO    0         captured nanoseconds
+0x00C   ``TIME_INCR_NS``     RW    00000002  nanoseconds added per cycle, bits 7:0
+0x010   ``TIME_INCR_FRAC``   RW    80000000  fraction added per cycle
+0x014   ``TIME_OFFSET``      RW    0         signed nanoseconds for the add command
+0x018   ``TIME_CMD``         WO    0         bit 0: capture, bit 1: set, bit 2: add offset
+0x01C   ``TIME_PPS_WIDTH``   RW    05F5E100  1PPS high time in nanoseconds
+0x020   ``TIME_SET_SEC_HI``  RW    0         seconds bits 47:32 for the set command
+0x024   ``TIME_SET_SEC_LO``  RW    0         seconds bits 31:0 for the set command
+0x028   ``TIME_SET_NS``      RW    0         nanoseconds for the set command
+======  ===================  ====  ========  =============================================
 
 Capture copies the current time into the read registers in one cycle. Set loads the set
 registers and clears the fraction. Add offset adds ``TIME_OFFSET`` to the time, borrowing from or

@@ -17,28 +17,28 @@ module headers in ``rtl/``, and the widths named below come from the include fil
 Units
 -----
 
-=====================  =====================================  =============================================
-Unit                   Modules                                Job
-=====================  =====================================  =============================================
-Common cells           ``icn_sync``, ``icn_reset_sync``,      synchronizers, gray FIFO, RAM wrappers and
-                       ``icn_cdc_fifo``, ``icn_ram_sp``,      their macro models, CRC-32, arbiters, FIFO
+=====================  =================================  ============================================
+Unit                   Modules                            Job
+=====================  =================================  ============================================
+Common cells           ``icn_sync``, ``icn_reset_sync``,  synchronizers, gray FIFO, RAM wrappers and
+                       ``icn_cdc_fifo``, ``icn_ram_sp``,  their macro models, CRC-32, arbiters, FIFO
                        ``icn_ram_1r1w``, ``icn_crc32``,
                        ``icn_arb_rr``, ``icn_sync_fifo``
-Spur port              ``icn_spur_port`` (12)                 MII line FIFOs, nibble codec, FCS, guards
-Trunk port             ``icn_trunk_port`` (2)                 GMII line FIFOs, byte codec, FCS
-Buffer, queue manager  ``icn_bqm``                            buffer banks, cell allocator, frame info,
-                                                              descriptors, queues, admission, flush
-Ingress writer         ``icn_bqm_writer`` (15)                byte stream to cells, header post, end event
-Egress reader          ``icn_bqm_reader`` (15)                dequeue, cell chain, editor, release
-Scheduler              ``icn_sched`` (15)                     class eligibility and strict priority
-Header pipeline        ``icn_hdr``                            parse, VLAN and FDB lookup, header result
-Forwarding             ``icn_fwd``                            VLAN table, FDB engine, learning, aging
-Frame end              ``icn_fe``                             drop, learn, admission, enqueue, counting
-Registers              ``icn_regs``                           APB slave, global and port registers, irq
-Counters               ``icn_mib``                            counter RAM and its increment engine
-Host port              ``icn_host``                           frame injection and extraction over APB
-Time                   ``icn_time``                           PTP clock, 1PPS and time bus
-=====================  =====================================  =============================================
+Spur port              ``icn_spur_port`` (12)             MII line FIFOs, nibble codec, FCS, guards
+Trunk port             ``icn_trunk_port`` (2)             GMII line FIFOs, byte codec, FCS
+Buffer, queue manager  ``icn_bqm``                        buffer banks, cell allocator, frame info,
+                                                          descriptors, queues, admission, flush
+Ingress writer         ``icn_bqm_writer`` (15)            byte stream to cells, header post, end event
+Egress reader          ``icn_bqm_reader`` (15)            dequeue, cell chain, editor, release
+Scheduler              ``icn_sched`` (15)                 class eligibility and strict priority
+Header pipeline        ``icn_hdr``                        parse, VLAN and FDB lookup, header result
+Forwarding             ``icn_fwd``                        VLAN table, FDB engine, learning, aging
+Frame end              ``icn_fe``                         drop, learn, admission, enqueue, counting
+Registers              ``icn_regs``                       APB slave, global and port registers, irq
+Counters               ``icn_mib``                        counter RAM and its increment engine
+Host port              ``icn_host``                       frame injection and extraction over APB
+Time                   ``icn_time``                       PTP clock, 1PPS and time bus
+=====================  =================================  ============================================
 
 Conventions
 -----------
@@ -68,15 +68,15 @@ Receive stream
 A port's MAC hands each received frame to its ingress writer as a byte stream without
 backpressure, because the line cannot be stalled.
 
-==============  =====  ==========================================================================
-Signal          Width  Meaning
-==============  =====  ==========================================================================
-``rx_valid``    1      a byte is present
-``rx_data``     8      the byte, destination address first, FCS last
-``rx_first``    1      with ``rx_valid``: first byte of a frame
-``rx_end``      1      one-cycle end strobe, at least one cycle after the last byte
-``rx_status``   5      with ``rx_end``: ``ICN_RSN_OK`` or the reason the frame is discarded
-==============  =====  ==========================================================================
+=============  =====  ====================================================================
+Signal         Width  Meaning
+=============  =====  ====================================================================
+``rx_valid``   1      a byte is present
+``rx_data``    8      the byte, destination address first, FCS last
+``rx_first``   1      with ``rx_valid``: first byte of a frame
+``rx_end``     1      one-cycle end strobe, at least one cycle after the last byte
+``rx_status``  5      with ``rx_end``: ``ICN_RSN_OK`` or the reason the frame is discarded
+=============  =====  ====================================================================
 
 Bytes may come on consecutive cycles. Every frame has at least one byte before its end strobe,
 so a frame that the MAC discards before its first byte (a disabled or cut-off port) never

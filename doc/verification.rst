@@ -41,9 +41,9 @@ zlib's crc32 (``dv/scripts/check_egress.py``).
 Unit tests
 ----------
 
-=================  ===========================================================================
+=================  =============================================================================
 Test               What it checks
-=================  ===========================================================================
+=================  =============================================================================
 ``unit-common``    CRC-32 at 4 and 8 bits against a table model, round-robin arbiter against a
                    reference, synchronous FIFO, RAM wrappers in six shapes
 ``unit-cdc_fifo``  seven FIFOs at different clock ratios with random traffic, resets and flushes
@@ -69,7 +69,7 @@ Test               What it checks
                    offsets across second boundaries, 1PPS edge and width
 ``unit-host``      injection at edge lengths with FCS, extraction with back-pressure, pslverr
                    cases
-=================  ===========================================================================
+=================  =============================================================================
 
 Model checking
 --------------

@@ -68,8 +68,37 @@ module mii_phy #(
   // Receive driver
   bit      need_start, rx_reset_seen, core_down_seen;
   realtime start_time;
+  line_item current;
 
   always @(negedge rx_rst_n) rx_reset_seen = 1;
+
+  // Receive clock edges since the end of a receive reset and since the end of the reset walk
+  int edges_after_reset = 1000;
+  int edges_after_walk = 1000;
+
+  always @(posedge rx_clk) begin
+    edges_after_reset = !rx_rst_n ? 0 : edges_after_reset < 1000 ? edges_after_reset + 1 : 1000;
+    edges_after_walk = core_down ? 0 : edges_after_walk < 1000 ? edges_after_walk + 1 : 1000;
+  end
+
+  // Called on the falling edge that drives the first symbol, which is sampled on the next edge
+  function automatic void mark_start(line_item item);
+    int reset_index = edges_after_reset + 1;
+    int walk_index = edges_after_walk + 1;
+    item.start_index = item.after_walk ? walk_index : reset_index;
+    item.maybe_lost = rx_rst_n && !core_down &&
+                      (reset_index <= RX_RECOVERY_CYCLES || walk_index <= RX_RECOVERY_CYCLES);
+  endfunction
+
+  // Waits so that the first symbol is sampled on edge start_edge after the recovery point
+  task automatic wait_start_edge(line_item item);
+    if (item.start_edge <= 0) return;
+    forever begin
+      @(negedge rx_clk);
+      if (item.after_walk ? (!core_down && edges_after_walk == item.start_edge - 2)
+                          : (rx_rst_n && edges_after_reset == item.start_edge - 2)) break;
+    end
+  endtask
 
   task automatic put_nibble(logic [3:0] value, logic error);
     @(negedge rx_clk);
@@ -78,6 +107,7 @@ module mii_phy #(
     rx_er = error;
     if (core_down) core_down_seen = 1;
     if (need_start) begin
+      mark_start(current);
       @(posedge rx_clk);
       start_time = $realtime;
       need_start = 0;
@@ -88,8 +118,11 @@ module mii_phy #(
     int count = item.cut_at >= 0 && item.cut_at < item.data.size() ? item.cut_at : item.data.size();
     int flags = item.flags;
     int sent = 0;
-    bit reset_at_start = !rx_rst_n;
+    bit reset_at_start;
 
+    wait_start_edge(item);
+    reset_at_start = !rx_rst_n;
+    current = item;
     need_start = 1;
     rx_reset_seen = 0;
     core_down_seen = core_down;

@@ -61,6 +61,7 @@ package tb_env_pkg;
         "vlan":        test_vlan();
         "aging":       test_aging();
         "host":        test_host();
+        "host_pop":    test_host_pop();
         "congestion":  test_congestion();
         "traffic":     test_traffic();
         "errors_rx":   test_errors_rx();

@@ -33,6 +33,25 @@ package tb_model;
   int           frames_in[NUM_PORTS];
   int           frames_out[NUM_PORTS];
 
+  // Model calls held while a burst that may have been lost is undecided
+  typedef enum {CALL_WRITE, CALL_READ, CALL_RX, CALL_EVENT, CALL_TX, CALL_HOST} call_kind_t;
+
+  class model_call;
+    call_kind_t kind;
+    int         port, flags, code;
+    logic [15:0] addr;
+    logic [31:0] data;
+    logic [3:0] strb;
+    bit         err;
+    longint     t_ps, t_start_ps;
+    line_item   item;
+    octets_t    bytes;
+  endclass
+
+  model_call held[$];
+  int        undecided;
+  int        maybe_received, maybe_lost;
+
   // Hand-written expectations, checked next to the model
   octets_t      expected[NUM_PORTS][$];
   bit           strict[NUM_PORTS];
@@ -85,6 +104,7 @@ package tb_model;
 
   // Stops model calls from the core reset until the model is started again after the walk
   function automatic void suspend();
+    settle();
     if (enabled) earlier_errors += icn_model_errors();
     enabled = 0;
   endfunction
@@ -103,36 +123,117 @@ package tb_model;
     icn_model_set_option(option, value);
   endfunction
 
-  function automatic void reg_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb, bit err);
+  function automatic void dispatch(model_call call);
+    int n, id, errors_before;
+    case (call.kind)
+      CALL_WRITE:
+        check(icn_model_reg_write(int'(call.addr), int'(call.data), int'(call.strb), int'(call.err), call.t_ps),
+              $sformatf("write %04x = %08x%s", call.addr, call.data, call.err ? " (pslverr)" : ""));
+      CALL_READ:
+        check(icn_model_reg_read(int'(call.addr), int'(call.data), int'(call.err), call.t_ps),
+              $sformatf("read %04x = %08x%s", call.addr, call.data, call.err ? " (pslverr)" : ""));
+      CALL_RX: begin
+        n = load(call.item.data);
+        if (call.item.sent_bytes < n) n = call.item.sent_bytes;
+        // -1 is also the answer for a burst the model ignores (lost or without SFD)
+        errors_before = icn_model_errors();
+        id = icn_model_rx_sv(call.port, buffer, n, call.flags, call.t_start_ps, call.t_ps);
+        if (icn_model_errors() != errors_before)
+          fail($sformatf("model: rx on port %0d refused: %s", call.port, icn_model_last_error()));
+        call.item.id = id;
+      end
+      CALL_EVENT:
+        check(icn_model_port_event(call.port, call.code, call.t_ps), $sformatf("port %0d event %0d", call.port, call.code));
+      CALL_TX: begin
+        n = load(call.bytes);
+        check(icn_model_tx_sv(call.port, buffer, n, call.flags, call.t_start_ps),
+              $sformatf("tx on port %0d of %0d bytes %s", call.port, n, hex(call.bytes)));
+      end
+      CALL_HOST: begin
+        n = load(call.bytes);
+        check(icn_model_host_rx_sv(buffer, n, call.code, call.t_ps),
+              $sformatf("host extraction of %0d bytes from port %0d %s", n, call.code, hex(call.bytes)));
+      end
+    endcase
+  endfunction
+
+  function automatic void submit(model_call call);
     if (!enabled) return;
-    check(icn_model_reg_write(int'(addr), int'(data), int'(strb), int'(err), now_ps()),
-          $sformatf("write %04x = %08x%s", addr, data, err ? " (pslverr)" : ""));
+    if (undecided > 0) held.push_back(call);
+    else dispatch(call);
+  endfunction
+
+  // A burst that started inside a receive recovery window may be lost without a trace, so the
+  // model hears of it, and of everything after it, only once its fate is known. It counts as
+  // received when an unchanged copy of it left a port, and as lost otherwise.
+  function automatic void settle();
+    foreach (held[i]) begin
+      model_call call = held[i];
+      if (call.kind == CALL_RX && call.item.maybe_lost) begin
+        bit seen = 0;
+        foreach (held[j])
+          if ((held[j].kind == CALL_TX && held[j].flags == 0 || held[j].kind == CALL_HOST) &&
+              held[j].bytes == call.item.data)
+            seen = 1;
+        if (seen) maybe_received++;
+        else begin
+          call.flags |= LF_LOST;
+          maybe_lost++;
+        end
+        note($sformatf("port %0d: burst started %0.3f us inside its recovery window was %s", call.port,
+                       real'(call.t_start_ps) / 1.0e6, seen ? "received" : "lost"));
+        call.item.maybe_lost = 0;
+      end
+      dispatch(call);
+    end
+    held.delete();
+    undecided = 0;
+  endfunction
+
+  function automatic void reg_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb, bit err);
+    model_call call = new();
+    call.kind = CALL_WRITE;
+    call.addr = addr;
+    call.data = data;
+    call.strb = strb;
+    call.err = err;
+    call.t_ps = now_ps();
+    submit(call);
   endfunction
 
   function automatic void reg_read(logic [15:0] addr, logic [31:0] data, bit err);
-    if (!enabled) return;
-    check(icn_model_reg_read(int'(addr), int'(data), int'(err), now_ps()),
-          $sformatf("read %04x = %08x%s", addr, data, err ? " (pslverr)" : ""));
+    model_call call = new();
+    call.kind = CALL_READ;
+    call.addr = addr;
+    call.data = data;
+    call.err = err;
+    call.t_ps = now_ps();
+    submit(call);
   endfunction
 
   function automatic void rx(int port, line_item item, int flags);
-    int n, id, errors_before;
+    model_call call = new();
     if (!enabled) return;
-    n = load(item.data);
-    if (item.sent_bytes < n) n = item.sent_bytes;
     if (item.preamble != 7) flags |= (item.preamble & 'hFF) << LF_PRE_SHIFT;
-    // -1 is also the answer for a burst the model ignores (lost or without SFD)
-    errors_before = icn_model_errors();
-    id = icn_model_rx_sv(port, buffer, n, flags, to_ps(item.t_start), now_ps());
-    if (icn_model_errors() != errors_before)
-      fail($sformatf("model: rx on port %0d refused: %s", port, icn_model_last_error()));
-    item.id = id;
+    call.kind = CALL_RX;
+    call.port = port;
+    call.item = item;
+    call.flags = flags;
+    call.t_start_ps = to_ps(item.t_start);
+    call.t_ps = now_ps();
+    if (item.maybe_lost && !(flags & (LF_LOST | LF_NO_SFD))) undecided++;
+    else item.maybe_lost = 0;
+    submit(call);
     frames_in[port]++;
   endfunction
 
   function automatic void port_event(int port, int code);
-    if (!enabled) return;
-    check(icn_model_port_event(port, code, now_ps()), $sformatf("port %0d event %0d", port, code));
+    model_call call = new();
+    call.kind = CALL_EVENT;
+    call.port = port;
+    call.code = code;
+    call.t_ps = now_ps();
+    submit(call);
   endfunction
 
   // Every burst seen leaving a port
@@ -157,9 +258,15 @@ package tb_model;
       match_expected(rec.port, rec.data);
     end
 
-    if (!enabled) return;
-    check(icn_model_tx_sv(rec.port, buffer, n, cut ? LF_TX_ER : 0, to_ps(rec.t_start)),
-          $sformatf("tx on port %0d of %0d bytes %s", rec.port, n, hex(rec.data)));
+    begin
+      model_call call = new();
+      call.kind = CALL_TX;
+      call.port = rec.port;
+      call.bytes = rec.data;
+      call.flags = cut ? LF_TX_ER : 0;
+      call.t_start_ps = to_ps(rec.t_start);
+      submit(call);
+    end
   endfunction
 
   function automatic void host_rx(octets_t data, input int ingress_port);
@@ -167,9 +274,14 @@ package tb_model;
     if (pcap[HOST_PORT] >= 0) void'(icn_pcap_write_sv(pcap[HOST_PORT], buffer, n, now_ps()));
     frames_out[HOST_PORT]++;
     match_expected(HOST_PORT, data);
-    if (!enabled) return;
-    check(icn_model_host_rx_sv(buffer, n, ingress_port, now_ps()),
-          $sformatf("host extraction of %0d bytes from port %0d %s", n, ingress_port, hex(data)));
+    begin
+      model_call call = new();
+      call.kind = CALL_HOST;
+      call.bytes = data;
+      call.code = ingress_port;
+      call.t_ps = now_ps();
+      submit(call);
+    end
   endfunction
 
   function automatic void expect_frame(int port, octets_t data);
@@ -194,15 +306,18 @@ package tb_model;
 
   function automatic void counter(int port, int index, longint value);
     if (!enabled) return;
+    settle();
     check(icn_model_counter(port, index, value), $sformatf("counter %0d of port %0d = %0d", index, port, value));
   endfunction
 
   function automatic int pending(int port = -1);
+    if (undecided > 0) return 1;
     return enabled ? icn_model_pending(port) : 0;
   endfunction
 
   function automatic int report(string expect_path);
     int n = 0;
+    settle();
     if (enabled) n = icn_model_report(expect_path);
     return n + earlier_errors;
   endfunction

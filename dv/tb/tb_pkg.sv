@@ -129,6 +129,10 @@ package tb_pkg;
     real     stop_ns = 0;
     bit      end_after_stop = 1;
     int      flags;           // model line flags the test knows about (timeout)
+    int      start_edge = 0;  // > 0: first preamble nibble sampled on this receive clock edge
+    bit      after_walk;      // counting edges from the end of the reset walk, else from rx reset
+    bit      maybe_lost;      // started inside a recovery window
+    int      start_index;     // receive clock edges from the recovery point to the start
     int      sent_bytes;
     int      id;
     bit      done;
@@ -187,6 +191,9 @@ package tb_pkg;
 
   // Core reset or reset walk in progress: frames on the wires are lost
   bit core_down = 1;
+
+  // Receive clock cycles after a receive reset or the reset walk in which a burst may be lost
+  localparam int RX_RECOVERY_CYCLES = 16;
 
   function automatic port_agent agent(int port);
     if (agents[port] == null) agents[port] = new(port);

@@ -96,11 +96,22 @@
     #10000;
   endtask
 
+  // The first access completes when the walk ends, so its pready edge stands for STATUS bit 0
+  // rising and starts the receive recovery windows.
+  realtime walk_end;
+
   task release_core();
     @(negedge vif.clk_core);
     vif.rst_core_n = 1;
     apb.start_now = 1;
     apb.dead = 0;
+    fork
+      begin
+        @(posedge vif.clk_core iff apb.vif.pready === 1'b1);
+        walk_end = $realtime;
+        core_down = 0;
+      end
+    join_none
     wait_walk();
   endtask
 
@@ -305,6 +316,7 @@
 
   task finish_test();
     drain();
+    tb_model::settle();
     check_counters();
     tb_model::report_expected();
     verdict();

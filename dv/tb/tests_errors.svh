@@ -151,6 +151,7 @@
     f = make_frame(SINK_A, mac_of(2), 64, -1, 0, 0, 16'h88B5, gen);
     tb_model::expect_frame(13, f);
     send_wait(2, item_of(f));
+    wr(port_reg(2, ICN_REG_PORT_REENABLE), 32'h1);
     drain(2000.0, 60.0);
 
     expect_counter(2, ICN_MIB_RX_CUTOFF, 2);
@@ -276,9 +277,13 @@
     wait_expected(5, 300.0);
     drain(1000.0, 40.0);
 
+    wr(port_reg(5, ICN_REG_PORT_REENABLE), 32'h2);
+
     expect_counter(5, ICN_MIB_TX_CUTOFF, 1);
     expect_counter(5, ICN_MIB_TX_REENABLE, 1);
     expect_counter(5, ICN_MIB_TX_FRAMES, 2);
+    expect_counter(5, ICN_MIB_TX_UNDERRUN, 0);
+    expect_drop(5, ICN_RSN_PORT_DOWN, 3);
   endtask
 
   // A transmission past TX_MAX_BYTES is cut with tx_er and takes the port down
@@ -290,17 +295,17 @@
     fdb_static(mac_of(5), 1, 15'h0020);
     tb_model::strict[5] = 1;
 
-    wr(ICN_REG_TX_MAX_BYTES, 32'd100);
+    wr(ICN_REG_TX_MAX_BYTES, 32'd92);
     f = make_frame(mac_of(5), mac_of(12), 84, -1, 0, 0, 16'h88B5, gen);
     tb_model::expect_frame(5, f);
     send(12, f);
     wait_expected(5, 300.0);
 
     bursts = agent(5).tx_bursts;
-    send(12, make_frame(mac_of(5), mac_of(12), 200, -1, 0, 0, 16'h88B5, gen));
+    send(12, make_frame(mac_of(5), mac_of(12), 85, -1, 0, 0, 16'h88B5, gen));
     repeat (300) if (agent(5).tx_bursts == bursts) #1000;
     #20000;
-    if (agent(5).tx_bursts != bursts + 1 || !agent(5).egress[$].tx_er) fail("frame past TX_MAX_BYTES not cut with tx_er");
+    if (agent(5).tx_bursts != bursts + 1 || !agent(5).egress[$].tx_er) fail("85-byte frame past TX_MAX_BYTES of 92 with preamble and SFD not cut with tx_er");
     rd(port_reg(5, ICN_REG_PORT_STATUS), value);
     if (value[1] !== 1'b1) fail($sformatf("PORT_STATUS of spur 5 is %08x after TX_MAX_BYTES", value));
     send(12, make_frame(mac_of(5), mac_of(12), 64, -1, 0, 0, 16'h88B5, gen));
@@ -316,4 +321,5 @@
     expect_counter(5, ICN_MIB_TX_CUTOFF, 1);
     expect_counter(5, ICN_MIB_TX_REENABLE, 1);
     expect_counter(5, ICN_MIB_TX_FRAMES, 2);
+    expect_drop(5, ICN_RSN_PORT_DOWN, 2);
   endtask

@@ -66,18 +66,23 @@
       stream(12, mac_of(13, 0), 120, 300, 1500.0);
       stream(13, mac_of(12, 0), 120, 200, 1000.0);
       begin
-        line_item item;
+        line_item first, early;
         #150000;
+        first = first_after(SINK_A, 2, 64, 1, RX_RECOVERY_CYCLES + 1);
+        early = first_after(SINK_A, 3, 64, 1, 9);
+        send_item(2, first);
+        send_item(3, early);
         core_reset(2000.0);
-
-        // A frame that starts right after the walk is received
-        item = item_of(make_frame(SINK_A, mac_of(2, 0), 64, -1, 0, 0, 16'h88B5, gen));
-        send_item(2, item);
         fdb_static(SINK_A, 1, 15'h2000);
         read_counter(13, ICN_MIB_RX_FRAMES, value);
         if (value > 40) fail($sformatf("RX_FRAMES of port 13 is %0d shortly after the core reset", value));
         fdb_lookup(mac_of(9, 7), 1, found, value);
         if (found) fail("learned entry of spur 9 survived the core reset");
+        expect_first_frame(first, 13);
+        wait_item(early);
+        if (!early.maybe_lost) fail($sformatf("test set-up: early frame of port 3 started on edge %0d", early.start_index));
+        #200000;
+        early_counts(3, early, 13, 0, 0);
       end
     join
     drain(3000.0, 100.0);
@@ -101,53 +106,111 @@
   endtask
 
   task reset_steps();
-    octets_t f;
+    rx_reset_step(2, SINK_A, 200, 40, 20000.0, 35000.0);
+    tx_reset_step(3, mac_of(3), 200, 30000.0, 20000.0);
+    rx_reset_step(12, mac_of(13, 0), 1500, 300, 1000.0, 3000.0);
+    tx_reset_step(13, mac_of(13, 0), 1500, 3000.0, 5000.0);
+  endtask
+
+  function line_item first_after(logic [47:0] da, int port, int length, bit after_walk, int clock_edge);
+    line_item item = item_of(make_frame(da, mac_of(port, 5), length, -1, 0, 0, 16'h88B5, gen));
+    item.after_walk = after_walk;
+    item.start_edge = clock_edge;
+    return item;
+  endfunction
+
+  // The first frame after the recovery window must be received and forwarded whole
+  task expect_first_frame(line_item item, int dest);
+    tb_model::expect_frame(dest, item.data);
+    wait_item(item);
+    if (item.start_index != RX_RECOVERY_CYCLES + 1 || item.maybe_lost)
+      fail($sformatf("test set-up: first frame after recovery started on edge %0d", item.start_index));
+    wait_expected(dest, 3000.0);
+  endtask
+
+  task early_counts(int port, line_item item, int dest, logic [31:0] rx_before, longint drops_before,
+                    int seen = 0);
+    logic [31:0] rx_after, value;
+    longint drops_after = 0;
+    int copies = 0;
+    read_counter(port, ICN_MIB_RX_FRAMES, rx_after);
+    for (int r = 1; r < ICN_RSN_COUNT; r++) begin
+      read_counter(port, ICN_MIB_DROP_BASE + r, value);
+      drops_after += value;
+    end
+    for (int i = seen; i < agent(dest).egress.size(); i++)
+      if (agent(dest).egress[i].data == item.data) copies++;
+    note($sformatf("port %0d: early frame on edge %0d, RX_FRAMES +%0d, drops +%0d, copies %0d", port,
+                   item.start_index, rx_after - rx_before, drops_after - drops_before, copies));
+    if (drops_after != drops_before) fail($sformatf("port %0d: early frame counted as a drop", port));
+    if (rx_after - rx_before != copies || copies > 1)
+      fail($sformatf("port %0d: early frame counted %0d times and forwarded %0d times", port,
+                     rx_after - rx_before, copies));
+  endtask
+
+  // Receive reset with a frame started inside the recovery window: it is either received and
+  // forwarded whole or leaves no count
+  task check_early_frame(int port, line_item item, int dest);
+    logic [31:0] rx_before, value;
+    longint drops_before = 0;
+    int seen = agent(dest).egress.size();
+    read_counter(port, ICN_MIB_RX_FRAMES, rx_before);
+    for (int r = 1; r < ICN_RSN_COUNT; r++) begin
+      read_counter(port, ICN_MIB_DROP_BASE + r, value);
+      drops_before += value;
+    end
+    line_reset(port, 0, 1);
+    send_item(port, item);
+    #(port < NUM_SPUR ? 3000.0 : 1000.0);
+    line_reset(port, 0, 0);
+    wait_item(item);
+    if (!item.maybe_lost) fail($sformatf("test set-up: early frame of port %0d started on edge %0d", port, item.start_index));
+    #(port < NUM_SPUR ? 200000 : 20000);
+    early_counts(port, item, dest, rx_before, drops_before, seen);
+  endtask
+
+  // Receive reset in mid-frame, the burst ending inside the reset, then the first frame on the
+  // first edge after recovery, then a frame started inside the recovery window
+  task rx_reset_step(int port, logic [47:0] da, int length, int cut, real into_ns, real hold_ns);
+    line_item item, first;
+    int dest = 13;
+    item = item_of(make_frame(da, mac_of(port), length, -1, 0, 0, 16'h88B5, gen));
+    item.cut_at = cut;
+    send_item(port, item);
+    wait_rx_start(port);
+    #(into_ns);
+    line_reset(port, 0, 1);
+    first = first_after(da, port, 64, 0, RX_RECOVERY_CYCLES + 1);
+    send_item(port, first);
+    #(hold_ns);
+    if (!item.done) fail($sformatf("test set-up: cut burst of port %0d still on the line at the release", port));
+    line_reset(port, 0, 0);
+    expect_first_frame(first, dest);
+
+    check_early_frame(port, first_after(da, port, 64, 0, port < NUM_SPUR ? 6 : 9), dest);
+    send_wait(port, item_of(make_frame(da, mac_of(port), 66, -1, 0, 0, 16'h88B5, gen)));
+  endtask
+
+  // Transmit reset in mid-frame, frames forwarded during the reset, then a frame whose last byte
+  // arrives as the reset is released: it is queued after the release and goes out whole
+  task tx_reset_step(int port, logic [47:0] da, int length, real into_ns, real hold_ns);
     line_item item;
-
-    // Spur receive reset in mid-frame, then a frame right after a reset
-    item = item_of(make_frame(SINK_A, mac_of(2), 200, -1, 0, 0, 16'h88B5, gen));
-    send_item(2, item);
-    wait_rx_start(2);
-    #40000;
-    line_reset_pulse(2, 0, 3000.0);
-    wait_item(item);
-    send_wait(2, item_of(make_frame(SINK_A, mac_of(2), 64, -1, 0, 0, 16'h88B5, gen)));
-    line_reset_pulse(2, 0, 3000.0);
-    send_wait(2, item_of(make_frame(SINK_A, mac_of(2), 66, -1, 0, 0, 16'h88B5, gen)));
-
-    // Spur transmit reset in mid-frame; frames queued after the release go out whole
-    send(12, make_frame(mac_of(3), mac_of(12), 200, -1, 0, 0, 16'h88B5, gen));
-    wait_tx_start(3, 50.0);
-    #30000;
-    line_reset(3, 1, 1);
-    send(12, make_frame(mac_of(3), mac_of(12), 64, -1, 0, 0, 16'h88B5, gen));
-    send(12, make_frame(mac_of(3), mac_of(12), 70, -1, 0, 0, 16'h88B5, gen));
-    #20000;
-    line_reset(3, 1, 0);
-    send(12, make_frame(mac_of(3), mac_of(12), 72, -1, 0, 0, 16'h88B5, gen));
-    send(12, make_frame(mac_of(3), mac_of(12), 64, -1, 0, 0, 16'h88B5, gen));
+    send(12, make_frame(da, mac_of(12, 1), length, -1, 0, 0, 16'h88B5, gen));
+    wait_tx_start(port, 50.0);
+    #(into_ns);
+    line_reset(port, 1, 1);
+    send(12, make_frame(da, mac_of(12, 1), 64, -1, 0, 0, 16'h88B5, gen));
+    send(12, make_frame(da, mac_of(12, 1), 70, -1, 0, 0, 16'h88B5, gen));
     wait_sent();
-
-    // Trunk receive reset in mid-frame, then a frame right after a reset
-    item = item_of(make_frame(mac_of(13, 0), mac_of(12, 1), 1500, -1, 0, 0, 16'h88B5, gen));
+    #(hold_ns);
+    item = item_of(make_frame(da, mac_of(12, 1), 64, -1, 0, 0, 16'h88B5, gen));
+    tb_model::expect_frame(port, item.data);
     send_item(12, item);
-    wait_rx_start(12);
-    #4000;
-    line_reset_pulse(12, 0, 2000.0);
-    wait_item(item);
-    send_wait(12, item_of(make_frame(mac_of(13, 0), mac_of(12, 1), 64, -1, 0, 0, 16'h88B5, gen)));
-    line_reset_pulse(12, 0, 1000.0);
-    send_wait(12, item_of(make_frame(mac_of(13, 0), mac_of(12, 1), 64, -1, 0, 0, 16'h88B5, gen)));
-
-    // Trunk transmit reset in mid-frame
-    send(12, make_frame(mac_of(13, 0), mac_of(12, 1), 1500, -1, 0, 0, 16'h88B5, gen));
-    wait_tx_start(13, 50.0);
-    #3000;
-    line_reset(13, 1, 1);
-    send(12, make_frame(mac_of(13, 0), mac_of(12, 1), 64, -1, 0, 0, 16'h88B5, gen));
-    #5000;
-    line_reset(13, 1, 0);
-    send(12, make_frame(mac_of(13, 0), mac_of(12, 1), 300, -1, 0, 0, 16'h88B5, gen));
+    while (item.t_last == 0) #1;
+    line_reset(port, 1, 0);
+    send(12, make_frame(da, mac_of(12, 1), 72, -1, 0, 0, 16'h88B5, gen));
+    wait_expected(port, 3000.0);
+    wait_sent();
   endtask
 
   // Port resets and transmit/receive disable under load
@@ -181,6 +244,12 @@
     stream(12, mac_of(6), 2, 64, 300.0);
     #40000;
     wr(port_reg(6, ICN_REG_PORT_CTRL), 32'h3);
+    begin
+      octets_t f = make_frame(mac_of(6), mac_of(12, 2), 64, -1, 0, 0, 16'h88B5, gen);
+      tb_model::expect_frame(6, f);
+      send(12, f);
+      wait_expected(6, 500.0);
+    end
     stream(12, mac_of(6), 2, 64, 300.0);
 
     // Trunk 13 loaded both ways, both its resets together
@@ -197,4 +266,8 @@
       end
     join
     drain(3000.0, 100.0);
+
+    // Transmit enable brings spur 6 back without a re-enable
+    expect_counter(6, ICN_MIB_TX_REENABLE, 0);
+    expect_counter(6, ICN_MIB_TX_CUTOFF, 0);
   endtask

@@ -230,12 +230,15 @@
                '{16'h6008, 32'h0}, '{16'h6010, 32'h0}, '{16'h6014, 32'h0},
                '{16'h7000, 32'h0}, '{16'h7004, 32'h0}, '{16'h7008, 32'h0}, '{16'h700C, 32'h2},
                '{16'h7010, 32'h8000_0000}, '{16'h7014, 32'h0}, '{16'h701C, 32'h05F5_E100},
-               '{16'h7020, 32'h0}, '{16'h7024, 32'h0}, '{16'h7028, 32'h0}};
+               '{16'h7020, 32'h0}, '{16'h7024, 32'h0}, '{16'h7028, 32'h0},
+               '{16'h400C, 32'h0}, '{16'h6000, 32'h0}, '{16'h6004, 32'h0}, '{16'h6018, 32'h0},
+               '{16'h7018, 32'h0}};
     for (int p = 0; p < NUM_PORTS; p++) begin
       resets.push_back('{port_reg(p, ICN_REG_PORT_CTRL), 32'h3});
       resets.push_back('{port_reg(p, ICN_REG_PORT_VLAN), 32'h1});
       resets.push_back('{port_reg(p, ICN_REG_PORT_PCP_MAP), 32'h00FA_C688});
       if (p < HOST_PORT) resets.push_back('{port_reg(p, ICN_REG_PORT_STATUS), 32'h0});
+      resets.push_back('{port_reg(p, ICN_REG_PORT_REENABLE), 32'h0});
     end
     for (int c = 0; c < 8; c++) resets.push_back('{bqm_reg(ICN_REG_BQM_CLASS_LIMIT + 12'(4 * c)), 32'h100});
     for (int q = 0; q < 8 * NUM_PORTS; q++) resets.push_back('{bqm_reg(ICN_REG_BQM_QUEUE_DEPTH + 12'(4 * q)), 32'h0});
@@ -312,8 +315,39 @@
     expect_slverr(host_reg(ICN_REG_HOST_RX_DATA), 1, 32'h1);
     expect_slverr(time_reg(ICN_REG_TIME_NS), 1, 32'h1);
     expect_slverr(time_reg(ICN_REG_TIME_SEC_LO), 1, 32'h1);
+    for (int p = 0; p < NUM_PORTS; p += 7)
+      for (int c = 12; c < 64; c++)
+        if (c < 32 || c >= 32 + ICN_RSN_COUNT) expect_slverr(mib_reg(p, c), 0);
+    expect_slverr(mib_reg(14, 63), 0);
     rd(ICN_REG_ID, value);
     if (value != 32'h4943_4E54) fail("ID changed by a refused write");
+
+    // Write-only registers read 0 after a write
+    wr(vlan_reg(ICN_REG_VLAN_VID), 32'd1);
+    wr(vlan_reg(ICN_REG_VLAN_CMD), 32'd1);
+    rd(vlan_reg(ICN_REG_VLAN_CMD), value);
+    if (value != 0) fail($sformatf("VLAN_CMD reads %08x after a write", value));
+    wr(time_reg(ICN_REG_TIME_CMD), 32'h1);
+    rd(time_reg(ICN_REG_TIME_CMD), value);
+    if (value != 0) fail($sformatf("TIME_CMD reads %08x after a write", value));
+
+    // Re-enables of ports that were never cut off are ignored and not counted
+    wr(port_reg(5, ICN_REG_PORT_REENABLE), 32'h3);
+    wr(port_reg(13, ICN_REG_PORT_REENABLE), 32'h2);
+    rd(port_reg(5, ICN_REG_PORT_REENABLE), value);
+    if (value != 0) fail($sformatf("PORT_REENABLE reads %08x after a write", value));
+    rd(port_reg(5, ICN_REG_PORT_STATUS), value);
+    if (value != 0) fail($sformatf("PORT_STATUS of spur 5 is %08x after a re-enable without cut-off", value));
+    expect_counter(5, ICN_MIB_RX_REENABLE, 0);
+    expect_counter(5, ICN_MIB_TX_REENABLE, 0);
+    expect_counter(13, ICN_MIB_TX_REENABLE, 0);
+
+    // A pop with no frame ready is ignored
+    wr(host_reg(ICN_REG_HOST_RX_POP), 32'h1);
+    rd(host_reg(ICN_REG_HOST_RX_STATUS), value);
+    if (value != 0) fail($sformatf("HOST_RX_STATUS reads %08x after a pop with no frame", value));
+    rd(host_reg(ICN_REG_HOST_RX_POP), value);
+    if (value != 0) fail($sformatf("HOST_RX_POP reads %08x after a write", value));
     read_counter(3, ICN_MIB_RX_FRAMES, value);
     if (value != 0) fail("counter changed by a refused write");
 

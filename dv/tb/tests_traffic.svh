@@ -65,7 +65,7 @@
 
   // VLAN plan shared by the traffic tests
   //   VID 1   ports 0..13 untagged (reset state)
-  //   VID 10  spurs 0..2 untagged, trunks and host tagged, PVID of spurs 0..2
+  //   VID 10  spurs 0..2 untagged, trunks tagged, host member, PVID of spurs 0..2
   //   VID 20  spurs 3..5 and trunk 12 untagged, PVID of spurs 3..5
   //   VID 30  spurs 6, 7 and both trunks, all tagged, learning off, PVID of spurs 6 and 7
   typedef struct {
@@ -226,7 +226,8 @@
       foreach (vlans[i]) if (vlans[i].vid == pvid_of(p)) begin
         for (int e = 0; e < NUM_PORTS; e++)
           if (vlans[i].members[e] && e != p)
-            tb_model::expect_frame(e, vlans[i].untagged[e] ? f : add_tag(f, pvid_of(p), p < 3 ? 5 : p < 6 ? 1 : 2));
+            tb_model::expect_frame(e, vlans[i].untagged[e] || e == HOST_PORT ? f
+                                      : add_tag(f, pvid_of(p), p < 3 ? 5 : p < 6 ? 1 : 2));
       end
       send_and_settle(p, f);
     end
@@ -269,6 +270,22 @@
 
     // Unknown VID
     f = make_frame(mac_of(3), mac_of(12, 5), 64, 77, 0, 0, 16'h88B5, gen);
+    send_and_settle(12, f);
+
+    // Untagged frame from spur 1 in VID 10 reaches the host as it came, the trunks tagged
+    f = make_frame(mac_of(12, 7), mac_of(1, 2), 68, -1, 0, 0, 16'h88B5, gen);
+    tb_model::expect_frame(12, add_tag(f, 10, 5));
+    tb_model::expect_frame(13, add_tag(f, 10, 5));
+    tb_model::expect_frame(HOST_PORT, f);
+    tb_model::expect_frame(0, f);
+    tb_model::expect_frame(2, f);
+    send_and_settle(1, f);
+
+    // Tagged frame from a trunk in VID 10 reaches the host with its tag and FCS
+    f = make_frame(BROADCAST, mac_of(12, 3), 72, 10, 6, 0, 16'h88B5, gen);
+    tb_model::expect_frame(HOST_PORT, f);
+    for (int e = 0; e < 3; e++) tb_model::expect_frame(e, untag(f));
+    tb_model::expect_frame(13, f);
     send_and_settle(12, f);
 
     // Link-local destination is trapped to the host only, unchanged, even from a tagged VID
@@ -429,8 +446,8 @@
     for (int i = 1; i < order.size(); i++)
       if (order[i] > order[i - 1]) fail($sformatf("spur 0 sent PCP %0d after PCP %0d while both waited", order[i], order[i - 1]));
 
-    // A class 7 frame that arrives in the gap after a frame goes before a class 6 frame that was
-    // already waiting: the choice is made when the next frame starts
+    // A class 7 frame enqueued early in the 12-byte gap after a frame goes before a class 6 frame
+    // that was already waiting, since the next frame is chosen at most 2 us before the gap ends
     begin
       int seen = agent(0).egress.size();
       line_item late = item_of(marked_frame(mac_of(0), mac_of(12, 0), 64, 1, 7, 8'hC7));
@@ -533,7 +550,10 @@
     wr(host_reg(ICN_REG_HOST_RX_POP), 32'd1);
     tb_model::host_rx(g, 4);
     rd(host_reg(ICN_REG_HOST_RX_STATUS), value);
-    if (value[0]) fail("HOST_RX_STATUS still ready after the pop");
+    if (value != 0) fail($sformatf("HOST_RX_STATUS reads %08x with no frame ready", value));
+    wr(host_reg(ICN_REG_HOST_RX_POP), 32'd1);
+    rd(host_reg(ICN_REG_HOST_RX_STATUS), value);
+    if (value != 0) fail($sformatf("HOST_RX_STATUS reads %08x after a pop with no frame ready", value));
 
     // Broadcasts once the host is a member of VID 1
     vlan_set(1, 15'h7FFF, 15'h7FFF, 1);
@@ -547,4 +567,85 @@
     host_extract();
     host_poll = 1;
     drain(3000.0, 100.0);
+  endtask
+
+  // Waits for a frame in the extraction buffer and checks its status word
+  task host_wait_ready(int length, int ingress, output bit ready);
+    logic [31:0] value;
+    ready = 0;
+    for (int polls = 0; polls < 1000 && !ready; polls++) begin
+      rd(host_reg(ICN_REG_HOST_RX_STATUS), value);
+      ready = value[0];
+    end
+    if (!ready) fail($sformatf("no frame ready for extraction, expected %0d bytes from port %0d", length, ingress));
+    else if (value[14:4] != length || value[19:16] != ingress)
+      fail($sformatf("HOST_RX_STATUS %08x, expected %0d bytes from port %0d", value, length, ingress));
+  endtask
+
+  // Reads words of the current frame and compares them with the frame that was sent
+  task host_read_words(octets_t frame, int words);
+    logic [31:0] value;
+    for (int i = 0; i < words; i++) begin
+      logic [31:0] want = 0;
+      rd(host_reg(ICN_REG_HOST_RX_DATA), value);
+      for (int b = 0; b < 4; b++) if (4 * i + b < frame.size()) want[8*b +: 8] = frame[4*i + b];
+      if (value != want) fail($sformatf("HOST_RX_DATA word %0d of a %0d-byte frame reads %08x, expected %08x",
+                                        i, frame.size(), value, want));
+    end
+  endtask
+
+  // HOST_RX_POP in the middle of a frame discards its rest, and the next frame is ready whole
+  task test_host_pop();
+    octets_t frames[4];
+    logic [31:0] value;
+    bit ready;
+    power_on();
+    for (int p = 0; p < NUM_PORTS; p++) tb_model::strict[p] = 1;
+
+    for (int i = 0; i < 3; i++) begin
+      frames[i] = make_frame(TRAP_DA, mac_of(4 + i), 64 + 37 * i, -1, 0, 0, 16'h88CC, gen);
+      tb_model::expect_frame(HOST_PORT, frames[i]);
+      send_and_settle(4 + i, frames[i]);
+    end
+
+    // The model has no pop, so a popped frame is reported to it whole once its words matched
+    host_wait_ready(64, 4, ready);
+    host_read_words(frames[0], 5);
+    wr(host_reg(ICN_REG_HOST_RX_POP), 32'd1);
+    tb_model::host_rx(frames[0], 4);
+
+    host_wait_ready(101, 5, ready);
+    if (ready) begin
+      host_read_words(frames[1], 26);
+      rd(host_reg(ICN_REG_HOST_RX_DATA), value);
+      if (value != 0) fail($sformatf("HOST_RX_DATA past the end reads %08x", value));
+      tb_model::host_rx(frames[1], 5);
+    end
+    wr(host_reg(ICN_REG_HOST_RX_POP), 32'd1);
+
+    // Pop after one word, then pops with nothing ready are ignored
+    host_wait_ready(138, 6, ready);
+    host_read_words(frames[2], 1);
+    wr(host_reg(ICN_REG_HOST_RX_POP), 32'd1);
+    tb_model::host_rx(frames[2], 6);
+    #2000;
+    rd(host_reg(ICN_REG_HOST_RX_STATUS), value);
+    if (value != 0) fail($sformatf("HOST_RX_STATUS reads %08x with no frame queued", value));
+    wr(host_reg(ICN_REG_HOST_RX_POP), 32'd1);
+    wr(host_reg(ICN_REG_HOST_RX_POP), 32'd1);
+    rd(host_reg(ICN_REG_HOST_RX_STATUS), value);
+    if (value != 0) fail($sformatf("HOST_RX_STATUS reads %08x after pops with no frame", value));
+
+    // The next frame is untouched by the ignored pops
+    frames[3] = make_frame(TRAP_DA, mac_of(7), 77, -1, 0, 0, 16'h88CC, gen);
+    tb_model::expect_frame(HOST_PORT, frames[3]);
+    send_and_settle(7, frames[3]);
+    host_wait_ready(77, 7, ready);
+    if (ready) begin
+      host_read_words(frames[3], 20);
+      tb_model::host_rx(frames[3], 7);
+    end
+    wr(host_reg(ICN_REG_HOST_RX_POP), 32'd1);
+    rd(host_reg(ICN_REG_HOST_RX_STATUS), value);
+    if (value != 0) fail($sformatf("HOST_RX_STATUS reads %08x after the last frame", value));
   endtask
