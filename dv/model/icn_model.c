@@ -1338,6 +1338,9 @@ static int reg_kind(int addr)
     case 2:
         if (off / 0x100 >= NPORT)
             return REG_NONE;
+        /* counter numbers 12 to 31 and 54 to 63 are not mapped */
+        if (((off & 0xff) / 4 >= 12 && (off & 0xff) / 4 < 32) || (off & 0xff) / 4 >= 54)
+            return REG_NONE;
         return REG_RO;
     case 3:
         switch (off) {

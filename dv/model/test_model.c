@@ -715,6 +715,10 @@ static void test_registers(void)
     start(12, 2);
     now += US;
     CHECK(icn_model_reg_read(0x0000, 0x49434e54, 0, now) == 0, "ID");
+    CHECK(icn_model_reg_read(0x2000 + 0x100 * 7 + 4 * 12, 0, 1, now) == 0, "counter 12 unmapped");
+    CHECK(icn_model_reg_read(0x2000 + 0x100 * 7 + 4 * 31, 0, 0, now) != 0, "counter 31 needs pslverr");
+    CHECK(icn_model_reg_read(0x2000 + 0x100 * 7 + 4 * 54, 0, 1, now) == 0, "counter 54 unmapped");
+    CHECK(icn_model_reg_read(0x2000 + 0x100 * 7 + 4 * 53, 0, 1, now) != 0, "counter 53 is mapped");
     CHECK(icn_model_reg_read(0x1008 + 0x40 * 9, 0x00fac688, 0, now) == 0, "PCP map reset value");
     CHECK(icn_model_reg_write(0x0000, 0, 0xf, 0, now) != 0, "write to RO needs pslverr");
     CHECK(icn_model_reg_write(0x0000, 0, 0xf, 1, now) == 0, "write to RO with pslverr");
