@@ -22,6 +22,8 @@ module icn_spur_port_sva (
     input logic       tx_fcs_gen,
     input logic       sts_port_down,
     input logic       tx_hold,
+    input logic       tx_busy,
+    input logic       sts_tx_open,
 
     // transmit outcomes
     input logic ev_tx_frame,
@@ -118,6 +120,14 @@ module icn_spur_port_sva (
 
   a_tx_no_ready_in_walk :
   assert property (@(posedge clk_core) disable iff (!rst_core_n) !init_done |-> !tx_ready);
+
+  // Choice point
+  a_tx_open_closed_by_frame :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      tx_valid && tx_ready && tx_first && !sts_port_down |=> ##1 !sts_tx_open);
+
+  a_tx_open_codec_idle :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) sts_tx_open |-> !$past(tx_busy));
 
   // Re-enables count only when they lift a cut-off
   a_rx_reenable_when_cut :

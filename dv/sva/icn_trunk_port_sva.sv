@@ -22,6 +22,8 @@ module icn_trunk_port_sva (
     input logic       tx_fcs_gen,
     input logic       sts_port_down,
     input logic       tx_hold,
+    input logic       tx_busy,
+    input logic       sts_tx_open,
 
     // transmit outcomes
     input logic ev_tx_frame,
@@ -110,6 +112,14 @@ module icn_trunk_port_sva (
 
   a_tx_no_ready_in_walk :
   assert property (@(posedge clk_core) disable iff (!rst_core_n) !init_done |-> !tx_ready);
+
+  // Choice point
+  a_tx_open_closed_by_frame :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n)
+      tx_valid && tx_ready && tx_first && !sts_port_down |=> ##1 !sts_tx_open);
+
+  a_tx_open_codec_idle :
+  assert property (@(posedge clk_core) disable iff (!rst_core_n) sts_tx_open |-> !$past(tx_busy));
 
   // Line FIFOs never overflow
   a_txf_no_overflow :

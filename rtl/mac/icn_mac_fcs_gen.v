@@ -4,7 +4,7 @@
 // dropped too, so the codec only ever sees whole frames. Nothing is taken before the init walk
 // has ended. Output goes through a two-entry buffer so that tx_ready depends on registers only.
 // We hold one frame at a time, and a frame dropped before the codec took its first byte is
-// counted here as a drop.
+// counted here as a drop. We are idle when no part of a frame is held or still to come.
 
 module icn_mac_fcs_gen (
     input wire clk,
@@ -25,6 +25,9 @@ module icn_mac_fcs_gen (
     input  wire       out_ready,
     output wire [7:0] out_data,
     output wire       out_last,
+
+    // no frame held
+    output wire idle,
 
     // frame dropped before the codec took any of it
     output reg ev_down
@@ -185,7 +188,9 @@ module icn_mac_fcs_gen (
   end
 
   assign out_valid = (buf_count_q != 2'd0);
-  assign out_data  = buf_data_q[buf_rd_ptr_q];
-  assign out_last  = buf_last_q[buf_rd_ptr_q];
+  assign out_data = buf_data_q[buf_rd_ptr_q];
+  assign out_last = buf_last_q[buf_rd_ptr_q];
+
+  assign idle = !gen_up_mid_q && (gen_state_q == ST_DATA) && (buf_count_q == 2'd0);
 
 endmodule

@@ -4,12 +4,15 @@
 // is exact. Writes are paced to keep at most IN_FLIGHT entries in the FIFO, which bounds the
 // latency of the crossing. An underrun reported by the line half ends the frame and the rest
 // of it is taken and dropped. A frame that the port going down cuts after we took its first
-// byte is ours to count as a drop, and one cut before that is counted by the intake.
+// byte is ours to count as a drop, and one cut before that is counted by the intake. We show
+// the gap as open once at most OPEN_LEAD of its bytes are left to write, which is when the
+// port may choose its next frame.
 
 module icn_mac_tx_codec #(
     parameter LANE_W    = 4,
     parameter PTR_W     = 3,
-    parameter IN_FLIGHT = 4
+    parameter IN_FLIGHT = 4,
+    parameter OPEN_LEAD = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -34,6 +37,9 @@ module icn_mac_tx_codec #(
     output wire tx_busy,
     output wire line_byte,
 
+    // next frame may be chosen
+    output wire gap_open,
+
     // events
     output reg        ev_frame,
     output reg [15:0] ev_octets,
@@ -50,6 +56,8 @@ module icn_mac_tx_codec #(
   localparam [0:0] LAST_LANE = (LANES == 2) ? 1'b1 : 1'b0;
   localparam [3:0] SFD_INDEX = 4'd7;
   localparam [3:0] IPG_LAST = 4'd11;
+  localparam [4:0] IPG_BYTES = 5'd12;
+  localparam [4:0] LEAD_BYTES = OPEN_LEAD;
 
   // The FIFO never holds more than IN_FLIGHT entries, so once this many bytes of the gap are
   // written the frame's last entry and the one after it have left for the line.
@@ -132,6 +140,13 @@ module icn_mac_tx_codec #(
 
   assign tx_busy = txc_sending || (txc_state_q == ST_ERR);
   assign line_byte = fifo_wr_en && txc_sending && (txc_lane_q == 1'b0);
+
+  // A byte counts as left until its last lane is written. The rest of a discarded frame is
+  // still to come, so the gap stays closed until it has passed.
+  wire txc_gap_near_end = (txc_state_q == ST_IPG) &&
+                          ({1'b0, txc_index_q} + LEAD_BYTES >= IPG_BYTES);
+
+  assign gap_open = !txc_discard_q && ((txc_state_q == ST_IDLE) || txc_gap_near_end);
 
   // Byte intake: prefetch during the preamble, one byte ahead in the frame
   wire txc_load = txc_sending && !txc_have_q && !txc_took_last_q && !port_down && !underrun;

@@ -55,6 +55,7 @@ module icn_spur_port #(
     output wire sts_rx_in_reset,
     output wire sts_tx_in_reset,
     output wire sts_port_down,
+    output wire sts_tx_open,
 
     // counter events
     output wire        mib_valid,
@@ -75,6 +76,11 @@ module icn_spur_port #(
   localparam ENT_W = LANE_W + 2;
   localparam PTR_W = 3;
   localparam IN_FLIGHT = 4;
+
+  // The port opens for the next choice once the whole gap is written. Besides the entry on the
+  // wire the FIFO then holds at most IN_FLIGHT entries, so no more than 2 us of gap is left,
+  // and even the shortest wait is far longer than the reader needs for its first byte.
+  localparam OPEN_LEAD = 0;
 
   // ---------------------------------------------------------------------------------------
   // Receive
@@ -258,6 +264,7 @@ module icn_spur_port #(
   wire             txg_ready;
   wire [      7:0] txg_data;
   wire             txg_last;
+  wire             txg_idle;
   wire             ev_tx_discard;
 
   icn_mac_fcs_gen u_tx_fcs (
@@ -275,6 +282,7 @@ module icn_spur_port #(
       .out_ready (txg_ready),
       .out_data  (txg_data),
       .out_last  (txg_last),
+      .idle      (txg_idle),
       .ev_down   (ev_tx_discard)
   );
 
@@ -297,6 +305,7 @@ module icn_spur_port #(
 
   wire        tx_busy;
   wire        tx_line_byte;
+  wire        tx_gap_open;
   wire        ev_tx_frame;
   wire [15:0] ev_tx_octets;
   wire        ev_tx_underrun;
@@ -305,7 +314,8 @@ module icn_spur_port #(
   icn_mac_tx_codec #(
       .LANE_W   (LANE_W),
       .PTR_W    (PTR_W),
-      .IN_FLIGHT(IN_FLIGHT)
+      .IN_FLIGHT(IN_FLIGHT),
+      .OPEN_LEAD(OPEN_LEAD)
   ) u_tx_codec (
       .clk          (clk_core),
       .rst_n        (rst_core_n),
@@ -321,6 +331,7 @@ module icn_spur_port #(
       .underrun     (tx_underrun_sync && !tx_underrun_seen_q),
       .tx_busy      (tx_busy),
       .line_byte    (tx_line_byte),
+      .gap_open     (tx_gap_open),
       .ev_frame     (ev_tx_frame),
       .ev_octets    (ev_tx_octets),
       .ev_underrun  (ev_tx_underrun),
@@ -393,6 +404,16 @@ module icn_spur_port #(
   assign sts_tx_cut      = tx_cut;
   assign sts_tx_in_reset = txf_wr_in_reset;
   assign sts_port_down   = tx_down;
+
+  // Open to the next choice
+  reg tx_open_q;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) tx_open_q <= 1'b0;
+    else tx_open_q <= tx_gap_open && txg_idle;
+  end
+
+  assign sts_tx_open = tx_open_q;
 
   // ---------------------------------------------------------------------------------------
   // Counter events

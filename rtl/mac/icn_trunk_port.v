@@ -47,6 +47,7 @@ module icn_trunk_port #(
     output wire sts_rx_in_reset,
     output wire sts_tx_in_reset,
     output wire sts_port_down,
+    output wire sts_tx_open,
 
     // counter events
     output wire        mib_valid,
@@ -67,6 +68,11 @@ module icn_trunk_port #(
   localparam ENT_W = LANE_W + 2;
   localparam PTR_W = 4;
   localparam IN_FLIGHT = 4;
+
+  // The port opens for the next choice as soon as the frame's last byte is written. The reader
+  // takes about 30 core cycles from the choice to its first byte, and only the whole gap plus
+  // the entries in flight (about 125 ns) cover that at line rate.
+  localparam OPEN_LEAD = 12;
 
   assign gmii_gtx_clk = gmii_tx_clk;
 
@@ -217,6 +223,7 @@ module icn_trunk_port #(
   wire             txg_ready;
   wire [      7:0] txg_data;
   wire             txg_last;
+  wire             txg_idle;
   wire             ev_tx_discard;
 
   icn_mac_fcs_gen u_tx_fcs (
@@ -234,6 +241,7 @@ module icn_trunk_port #(
       .out_ready (txg_ready),
       .out_data  (txg_data),
       .out_last  (txg_last),
+      .idle      (txg_idle),
       .ev_down   (ev_tx_discard)
   );
 
@@ -259,6 +267,7 @@ module icn_trunk_port #(
   wire        tx_busy;
   wire        tx_line_byte;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire        tx_gap_open;
   wire        ev_tx_frame;
   wire [15:0] ev_tx_octets;
   wire        ev_tx_underrun;
@@ -267,7 +276,8 @@ module icn_trunk_port #(
   icn_mac_tx_codec #(
       .LANE_W   (LANE_W),
       .PTR_W    (PTR_W),
-      .IN_FLIGHT(IN_FLIGHT)
+      .IN_FLIGHT(IN_FLIGHT),
+      .OPEN_LEAD(OPEN_LEAD)
   ) u_tx_codec (
       .clk          (clk_core),
       .rst_n        (rst_core_n),
@@ -283,6 +293,7 @@ module icn_trunk_port #(
       .underrun     (tx_underrun_sync && !tx_underrun_seen_q),
       .tx_busy      (tx_busy),
       .line_byte    (tx_line_byte),
+      .gap_open     (tx_gap_open),
       .ev_frame     (ev_tx_frame),
       .ev_octets    (ev_tx_octets),
       .ev_underrun  (ev_tx_underrun),
@@ -337,6 +348,16 @@ module icn_trunk_port #(
 
   assign sts_tx_in_reset = txf_wr_in_reset;
   assign sts_port_down   = tx_down;
+
+  // Open to the next choice
+  reg tx_open_q;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) tx_open_q <= 1'b0;
+    else tx_open_q <= tx_gap_open && txg_idle;
+  end
+
+  assign sts_tx_open = tx_open_q;
 
   // ---------------------------------------------------------------------------------------
   // Counter events

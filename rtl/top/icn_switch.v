@@ -107,6 +107,7 @@ module icn_switch #(
   wire [     NP-1:0] port_tx_cut;
   wire [     NP-1:0] port_rx_in_reset;
   wire [     NP-1:0] port_tx_in_reset;
+  wire [     NP-1:0] port_tx_open;
 
   // Port configuration
   wire [     NP-1:0] cfg_rx_enable;
@@ -315,6 +316,7 @@ module icn_switch #(
             .sts_rx_in_reset (port_rx_in_reset[p]),
             .sts_tx_in_reset (port_tx_in_reset[p]),
             .sts_port_down   (port_down[p]),
+            .sts_tx_open     (port_tx_open[p]),
             .mib_valid       (mib_ev_valid[MIB_SRC_PORT+p]),
             .mib_ready       (mib_ev_ready[MIB_SRC_PORT+p]),
             .mib_counter     (mib_ev_counter[6*(MIB_SRC_PORT+p)+:6]),
@@ -332,6 +334,7 @@ module icn_switch #(
         assign port_rx_in_reset[p]                 = 1'b0;
         assign port_tx_in_reset[p]                 = 1'b0;
         assign port_down[p]                        = 1'b1;
+        assign port_tx_open[p]                     = 1'b0;
         assign mib_ev_valid[MIB_SRC_PORT+p]        = 1'b0;
         assign mib_ev_counter[6*(MIB_SRC_PORT+p)+:6] = 6'd0;
         assign mib_ev_octets[16*(MIB_SRC_PORT+p)+:16] = 16'd0;
@@ -379,6 +382,7 @@ module icn_switch #(
             .sts_rx_in_reset(port_rx_in_reset[TP]),
             .sts_tx_in_reset(port_tx_in_reset[TP]),
             .sts_port_down  (port_down[TP]),
+            .sts_tx_open    (port_tx_open[TP]),
             .mib_valid      (mib_ev_valid[MIB_SRC_PORT+TP]),
             .mib_ready      (mib_ev_ready[MIB_SRC_PORT+TP]),
             .mib_counter    (mib_ev_counter[6*(MIB_SRC_PORT+TP)+:6]),
@@ -394,6 +398,7 @@ module icn_switch #(
         assign port_rx_in_reset[TP]                  = 1'b0;
         assign port_tx_in_reset[TP]                  = 1'b0;
         assign port_down[TP]                         = 1'b1;
+        assign port_tx_open[TP]                      = 1'b0;
         assign mib_ev_valid[MIB_SRC_PORT+TP]         = 1'b0;
         assign mib_ev_counter[6*(MIB_SRC_PORT+TP)+:6] = 6'd0;
         assign mib_ev_octets[16*(MIB_SRC_PORT+TP)+:16] = 16'd0;
@@ -440,6 +445,7 @@ module icn_switch #(
   assign port_rx_in_reset[ICN_HOST_PORT] = 1'b0;
   assign port_tx_in_reset[ICN_HOST_PORT] = 1'b0;
   assign port_down[ICN_HOST_PORT]        = 1'b0;
+  assign port_tx_open[ICN_HOST_PORT]     = 1'b1;
 
   // Writers, readers and schedulers, one each per present port
   generate
@@ -514,7 +520,7 @@ module icn_switch #(
             .express_mask  (8'hFF),
             .preempt_active(1'b0),
             .hold          (1'b0),
-            .port_up       (!port_down[p]),
+            .port_up       (!port_down[p] && port_tx_open[p]),
             .exp_sel_valid (exp_sel_valid),
             .exp_sel_ready (exp_sel_ready),
             .exp_sel_class (exp_sel_class),

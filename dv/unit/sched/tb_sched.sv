@@ -1,11 +1,12 @@
-// Scheduler testbench: strict priority, express and preemptable split, hold and the hold-off
-// after a taken class
+// Scheduler testbench: strict priority, express and preemptable split, hold, the hold-off
+// after a taken class and offers that follow port_up
 
 `timescale 1ns / 1ps
 
 module tb_sched;
 
   localparam NUM_TRIALS = 4000;
+  localparam NUM_PORT_TRIALS = 1000;
   localparam STALE = 6;
 
   logic clk = 1'b0;
@@ -52,6 +53,8 @@ module tb_sched;
   int     pre_taken;
   int     hold_trials;
   int     stale_trials;
+  int     drained_trials;
+  int     port_taken;
 
   task automatic fail(input string msg);
     $display("TEST FAILED: %s (cycle %0d)", msg, cycle);
@@ -89,6 +92,25 @@ module tb_sched;
     for (int c = 7; c >= 0; c--) if (set[c]) return c;
     return -1;
   endfunction
+
+  // Offers follow port_up. In the port phase the queue set changes only while the port is down,
+  // so every take must come with the port up and be the top class of the set it came up with.
+  bit         port_phase = 1'b0;
+  logic [7:0] up_set = 8'd0;
+
+  always @(posedge clk) begin
+    if (rst_n && port_phase) begin
+      if (exp_sel_valid && exp_sel_ready) begin
+        port_taken++;
+        if (!port_up) fail("offer taken while the port was down");
+        if (32'(exp_sel_class) != top(up_set))
+          fail($sformatf("class %0d taken with the port up on set %b", exp_sel_class, up_set));
+      end
+      if (pre_sel_valid) fail("preemptable offer without preemption");
+      // coverage only: an offer was pending when the port went down
+      if (dut.sch_exp_valid && !port_up) drained_trials++;
+    end
+  end
 
   // One output's expected class, or -1 for no offer
   logic [7:0] elig, exp_set, pre_set;
@@ -174,9 +196,50 @@ module tb_sched;
       end
     end
 
+    // Port up and down around the offer: the port goes down a few cycles after it came up,
+    // more classes arrive while it is down, and the first take after it is up again must be
+    // the top of the new set
+    @(negedge clk);
+    exp_sel_ready  = 1'b0;
+    pre_sel_ready  = 1'b0;
+    gate_open      = 8'hFF;
+    shaper_ok      = 8'hFF;
+    express_mask   = 8'hFF;
+    preempt_active = 1'b0;
+    hold           = 1'b0;
+    port_phase     = 1'b1;
+    for (int t = 0; t < NUM_PORT_TRIALS; t++) begin
+      int taken_before = port_taken;
+      port_up    = 1'b0;
+      q_nonempty = 8'($urandom_range(1, 255));
+      repeat (STALE + 3) @(negedge clk);
+
+      up_set        = q_nonempty;
+      port_up       = 1'b1;
+      exp_sel_ready = 1'b1;
+      repeat ($urandom_range(0, 4)) @(negedge clk);
+      port_up = 1'b0;
+      if (port_taken != taken_before) exp_sel_ready = 1'b0;
+      @(negedge clk);
+      q_nonempty = q_nonempty | 8'($urandom);
+      repeat ($urandom_range(2, 4)) @(negedge clk);
+
+      taken_before  = port_taken;
+      up_set        = q_nonempty;
+      port_up       = 1'b1;
+      exp_sel_ready = 1'b1;
+      for (int k = 0; k < STALE + 6 && port_taken == taken_before; k++) @(negedge clk);
+      if (port_taken == taken_before) fail("no offer after the port came up again");
+      exp_sel_ready = 1'b0;
+    end
+    port_phase = 1'b0;
+
     $display("trials %0d, express taken %0d, preemptable taken %0d, hold %0d, hold-off %0d",
              NUM_TRIALS, exp_taken, pre_taken, hold_trials, stale_trials);
-    if (pre_taken == 0 || hold_trials == 0 || stale_trials == 0) fail("a case was not exercised");
+    $display("port trials %0d, taken %0d, offers drained %0d", NUM_PORT_TRIALS, port_taken,
+             drained_trials);
+    if (pre_taken == 0 || hold_trials == 0 || stale_trials == 0 || drained_trials == 0)
+      fail("a case was not exercised");
     $display("TEST PASSED");
     $finish;
   end

@@ -1,4 +1,5 @@
-// Spur port testbench: MII PHY model, receive and transmit checks, guards and resets
+// Spur port testbench: MII PHY model, receive and transmit checks, the choice point, guards
+// and resets
 `timescale 1ns / 1ps
 
 module tb_spur_mac;
@@ -32,6 +33,13 @@ module tb_spur_mac;
   localparam int IPG_NIBBLES = 24;
   localparam int PRE_NIBBLES = 16;
   localparam int INIT_CYCLES = 4200;
+
+  // Choice point. A port may choose no earlier than 2 us before the end of the previous gap.
+  // The reader model hands over its first byte about READER_START_CYCLES after it sees the
+  // port open. The scheduler's two registers and a spur reader's start-up at top level take
+  // up to 47 core cycles, and the rest is margin for buffer contention.
+  localparam real CHOICE_LEAD_NS = 2000.0;
+  localparam int READER_START_CYCLES = 100;
 
   typedef byte unsigned bytes_t[$];
 
@@ -84,6 +92,7 @@ module tb_spur_mac;
   wire         sts_rx_in_reset;
   wire         sts_tx_in_reset;
   wire         sts_port_down;
+  wire         sts_tx_open;
 
   wire         mib_valid;
   logic        mib_ready = 1'b0;
@@ -148,6 +157,7 @@ module tb_spur_mac;
       .sts_rx_in_reset (sts_rx_in_reset),
       .sts_tx_in_reset (sts_tx_in_reset),
       .sts_port_down   (sts_port_down),
+      .sts_tx_open     (sts_tx_open),
       .mib_valid       (mib_valid),
       .mib_ready       (mib_ready),
       .mib_counter     (mib_counter),
@@ -920,6 +930,82 @@ module tb_spur_mac;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // Choice point monitor
+
+  realtime tx_wire_end = 0.0;
+
+  always @(negedge mii_tx_en) tx_wire_end = $realtime;
+
+  // The port stays closed while the intake holds part of a frame. The status is registered,
+  // so it may lag a taken beat by two core cycles.
+  bit tx_held = 1'b0;
+  int tx_held_cycles = 0;
+
+  always @(posedge clk_core) begin
+    if (init_done && !sts_port_down && tx_held && tx_held_cycles >= 2 && sts_tx_open)
+      fail("port open while the intake holds a frame");
+    if (tx_valid && tx_ready && tx_first) begin
+      tx_held        <= !tx_last;
+      tx_held_cycles <= 0;
+    end else if (tx_valid && tx_ready && tx_last) begin
+      tx_held <= 1'b0;
+    end else begin
+      tx_held_cycles <= tx_held_cycles + 1;
+    end
+  end
+
+  task automatic wait_open(output realtime opened);
+    do @(posedge clk_core); while (!sts_tx_open);
+    opened = $realtime;
+  endtask
+
+  // A reader model waits for the port to open and then hands over its next frame. Each frame
+  // must leave exactly 12 bytes after the one before, and the port must not have opened more
+  // than 2 us before the end of that gap.
+  task automatic tx_choice_sequence();
+    localparam int N = 5;
+    int sizes[N] = '{64, 200, 1, 100, 64};
+    bit fcs_gen[N];
+    bytes_t q[N];
+    realtime opened[N];
+    realtime gap_end[N];
+    realtime lead_max = 0.0;
+
+    foreach (q[i]) begin
+      fcs_gen[i] = (sizes[i] < 60) || (i == 3);
+      q[i] = fcs_gen[i] ? random_bytes(sizes[i]) : good_frame(sizes[i]);
+    end
+    while (mii_tx_en || tx_got.size() != 0) @(negedge mii_tx_clk);
+    fork
+      foreach (q[i]) begin
+        wait_open(opened[i]);
+        core_cycles(READER_START_CYCLES);
+        tx_drive(q[i], fcs_gen[i]);
+        core_cycles(2);
+      end
+      foreach (q[i]) begin
+        bytes_t w = wire_frame(q[i], fcs_gen[i]);
+        tx_expect(w, T_EXACT, $sformatf("choice point %0d", i), (i == 0) ? -1 : IPG_NIBBLES);
+        gap_end[i] = tx_wire_end + IPG_NIBBLES * 2.0 * TX_HALF;
+        mib_expect(MIB_TX_FRAMES, w.size());
+      end
+    join
+
+    for (int i = 1; i < N; i++) begin
+      realtime lead = gap_end[i-1] - opened[i];
+      if (lead > lead_max) lead_max = lead;
+      if (lead > CHOICE_LEAD_NS)
+        fail($sformatf("choice point %0d: open %0.1f ns before the end of the gap", i, lead));
+    end
+    $display("choice point: open at most %0.1f ns before the end of the gap", lead_max);
+
+    // open again by the end of the last gap
+    while ($realtime < gap_end[N-1]) @(posedge clk_core);
+    @(posedge clk_core);
+    if (!sts_tx_open) fail("port not open at the end of the gap");
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Transmit sequence
 
   bit tx_done = 1'b0;
@@ -975,6 +1061,8 @@ module tb_spur_mac;
         mib_expect(MIB_TX_FRAMES, w.size());
       end
     join
+
+    tx_choice_sequence();
 
     // Underrun: the stream stalls after byte 40; the rest of the frame is taken and dropped
     f = good_frame(100);

@@ -1,4 +1,5 @@
-// Trunk port testbench: GMII PHY model, line-rate traffic both ways, errors and resets
+// Trunk port testbench: GMII PHY model, line-rate traffic both ways, the choice point, errors
+// and resets
 `timescale 1ns / 1ps
 
 module tb_trunk_mac;
@@ -25,6 +26,13 @@ module tb_trunk_mac;
   localparam real TX_HALF = 4.0 * (1.0 + 100.0e-6);
   localparam int IPG_BYTES = 12;
   localparam int INIT_CYCLES = 4200;
+
+  // Choice point. A port may choose no earlier than 2 us before the end of the previous gap.
+  // The reader model hands over its first byte about READER_START_CYCLES after it sees the
+  // port open. The scheduler's two registers and a reader's start-up at top level take 29
+  // core cycles, and the rest is margin for buffer contention.
+  localparam real CHOICE_LEAD_NS = 2000.0;
+  localparam int READER_START_CYCLES = 32;
 
   typedef byte unsigned bytes_t[$];
 
@@ -68,6 +76,7 @@ module tb_trunk_mac;
   wire         sts_rx_in_reset;
   wire         sts_tx_in_reset;
   wire         sts_port_down;
+  wire         sts_tx_open;
 
   wire         mib_valid;
   logic        mib_ready = 1'b0;
@@ -119,6 +128,7 @@ module tb_trunk_mac;
       .sts_rx_in_reset(sts_rx_in_reset),
       .sts_tx_in_reset(sts_tx_in_reset),
       .sts_port_down  (sts_port_down),
+      .sts_tx_open    (sts_tx_open),
       .mib_valid      (mib_valid),
       .mib_ready      (mib_ready),
       .mib_counter    (mib_counter),
@@ -718,6 +728,36 @@ module tb_trunk_mac;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // Choice point monitor
+
+  realtime tx_wire_end = 0.0;
+
+  always @(negedge gmii_tx_en) tx_wire_end = $realtime;
+
+  // The port stays closed while the intake holds part of a frame. The status is registered,
+  // so it may lag a taken beat by two core cycles.
+  bit tx_held = 1'b0;
+  int tx_held_cycles = 0;
+
+  always @(posedge clk_core) begin
+    if (init_done && !sts_port_down && tx_held && tx_held_cycles >= 2 && sts_tx_open)
+      fail("port open while the intake holds a frame");
+    if (tx_valid && tx_ready && tx_first) begin
+      tx_held        <= !tx_last;
+      tx_held_cycles <= 0;
+    end else if (tx_valid && tx_ready && tx_last) begin
+      tx_held <= 1'b0;
+    end else begin
+      tx_held_cycles <= tx_held_cycles + 1;
+    end
+  end
+
+  task automatic wait_open(output realtime opened);
+    do @(posedge clk_core); while (!sts_tx_open);
+    opened = $realtime;
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Transmit sequence
 
   bit tx_done = 1'b0;
@@ -736,6 +776,52 @@ module tb_trunk_mac;
     rst_tx_n = 1'b0;
     #(200);
     rst_tx_n = 1'b1;
+  endtask
+
+  // A reader model waits for the port to open and then hands over its next frame. Each frame
+  // must leave exactly 12 bytes after the one before, and the port must not have opened more
+  // than 2 us before the end of that gap.
+  task automatic tx_choice_sequence();
+    localparam int N = 8;
+    int sizes[N] = '{1522, 64, 20, 1000, 64, 300, 1522, 65};
+    bit fcs_gen[N];
+    bytes_t q[N];
+    realtime opened[N];
+    realtime gap_end[N];
+    realtime lead_max = 0.0;
+
+    foreach (q[i]) begin
+      fcs_gen[i] = (sizes[i] < 60) || (i % 3 == 2);
+      q[i] = fcs_gen[i] ? random_bytes(sizes[i]) : good_frame(sizes[i]);
+    end
+    while (gmii_tx_en || tx_got.size() != 0) @(negedge gmii_tx_clk);
+    fork
+      foreach (q[i]) begin
+        wait_open(opened[i]);
+        core_cycles(READER_START_CYCLES);
+        tx_drive(q[i], fcs_gen[i]);
+        core_cycles(2);
+      end
+      foreach (q[i]) begin
+        bytes_t w = wire_frame(q[i], fcs_gen[i]);
+        tx_expect(w, T_EXACT, $sformatf("choice point %0d", i), (i == 0) ? -1 : IPG_BYTES);
+        gap_end[i] = tx_wire_end + IPG_BYTES * 2.0 * TX_HALF;
+        mib_expect(MIB_TX_FRAMES, w.size());
+      end
+    join
+
+    for (int i = 1; i < N; i++) begin
+      realtime lead = gap_end[i-1] - opened[i];
+      if (lead > lead_max) lead_max = lead;
+      if (lead > CHOICE_LEAD_NS)
+        fail($sformatf("choice point %0d: open %0.1f ns before the end of the gap", i, lead));
+    end
+    $display("choice point: open at most %0.1f ns before the end of the gap", lead_max);
+
+    // open again by the end of the last gap
+    while ($realtime < gap_end[N-1]) @(posedge clk_core);
+    @(posedge clk_core);
+    if (!sts_tx_open) fail("port not open at the end of the gap");
   endtask
 
   task automatic tx_sequence(bytes_t first);
@@ -766,6 +852,8 @@ module tb_trunk_mac;
         end
       join
     end
+
+    tx_choice_sequence();
 
     // Underrun: the stream stalls after byte 200; the rest is taken and dropped
     f = good_frame(400);
