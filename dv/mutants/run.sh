@@ -19,8 +19,12 @@ run_one() {
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-if lines[number - 1].strip() != old:
-    sys.exit(1)
+if number > len(lines) or lines[number - 1].strip() != old:
+    # the line may have moved since it was drawn: take it if it is still there exactly once
+    found = [i + 1 for i, line in enumerate(lines) if line.strip() == old]
+    if len(found) != 1:
+        sys.exit(1)
+    number = found[0]
 indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
