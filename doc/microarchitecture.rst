@@ -235,7 +235,11 @@ Scheduler and egress reader
 ---------------------------
 
 ``icn_sched`` offers its reader the highest class that is eligible: queue not empty, gate open,
-shaper credit not negative, and the port up. Classes in ``express_mask`` are offered on the
+shaper credit not negative, and the port up. The port counts as up only while its MAC reports
+``sts_tx_open``, which rises when the previous frame's gap is nearly written (the whole gap on a
+spur, the last byte of the frame on a trunk). A pending offer is withdrawn when the port goes
+down, so the choice of the next frame is made as late as the reader's start-up of about 30
+cycles allows. Classes in ``express_mask`` are offered on the
 express output, the others on the preemptable output, which is used only while preemption is
 active. Without preemption every class goes to the express reader.
 
