@@ -1,0 +1,181 @@
+// Gate-level reset check: the synthesized netlist leaves reset with every control output known
+`timescale 1ns / 1ps
+
+module tb_gate;
+
+  localparam NUM_SPUR = 12;
+  localparam NUM_TRUNK = 2;
+  localparam CORE_HALF = 1.25;
+  localparam MII_HALF = 200.0;
+  localparam GMII_HALF = 4.0;
+  localparam RESET_NS = 2000;
+  localparam SETTLE_NS = 10000;
+  localparam CHECK_NS = 5000;
+  localparam READY_LIMIT = 40000;
+  localparam [31:0] ID_VALUE = 32'h49434E54;
+
+  // Clocks
+  reg clk_core = 1'b0;
+  reg [NUM_SPUR-1:0] mii_rx_clk = {NUM_SPUR{1'b0}};
+  reg [NUM_SPUR-1:0] mii_tx_clk = {NUM_SPUR{1'b0}};
+  reg [NUM_TRUNK-1:0] gmii_rx_clk = {NUM_TRUNK{1'b0}};
+  reg [NUM_TRUNK-1:0] gmii_tx_clk = {NUM_TRUNK{1'b0}};
+
+  always #(CORE_HALF) clk_core = !clk_core;
+
+  // Line clocks start at different phases, as they would from separate PHYs.
+  genvar g;
+  generate
+    for (g = 0; g < NUM_SPUR; g = g + 1) begin : g_mii
+      initial begin
+        #(7.0 * g + 1.0);
+        forever #(MII_HALF) mii_rx_clk[g] = !mii_rx_clk[g];
+      end
+      initial begin
+        #(11.0 * g + 3.0);
+        forever #(MII_HALF) mii_tx_clk[g] = !mii_tx_clk[g];
+      end
+    end
+    for (g = 0; g < NUM_TRUNK; g = g + 1) begin : g_gmii
+      initial begin
+        #(0.7 * g + 0.3);
+        forever #(GMII_HALF) gmii_rx_clk[g] = !gmii_rx_clk[g];
+      end
+      initial begin
+        #(0.9 * g + 0.5);
+        forever #(GMII_HALF) gmii_tx_clk[g] = !gmii_tx_clk[g];
+      end
+    end
+  endgenerate
+
+  // Stimulus
+  reg rst_n = 1'b0;
+  reg apb_psel = 1'b0;
+  reg apb_penable = 1'b0;
+  reg apb_pwrite = 1'b0;
+  reg [15:0] apb_paddr = 16'h0000;
+
+  wire [4*NUM_SPUR-1:0] mii_txd;
+  wire [NUM_SPUR-1:0] mii_tx_en;
+  wire [NUM_SPUR-1:0] mii_tx_er;
+  wire [NUM_TRUNK-1:0] gmii_gtx_clk;
+  wire [8*NUM_TRUNK-1:0] gmii_txd;
+  wire [NUM_TRUNK-1:0] gmii_tx_en;
+  wire [NUM_TRUNK-1:0] gmii_tx_er;
+  wire [31:0] apb_prdata;
+  wire apb_pready;
+  wire apb_pslverr;
+  wire irq;
+  wire ptp_pps;
+  wire [47:0] ptp_time_sec;
+  wire [29:0] ptp_time_ns;
+  wire ptp_time_valid;
+
+  icn_switch dut (
+      .clk_core      (clk_core),
+      .rst_core_n    (rst_n),
+      .mii_rx_clk    (mii_rx_clk),
+      .mii_rxd       ({4 * NUM_SPUR{1'b0}}),
+      .mii_rx_dv     ({NUM_SPUR{1'b0}}),
+      .mii_rx_er     ({NUM_SPUR{1'b0}}),
+      .mii_tx_clk    (mii_tx_clk),
+      .mii_txd       (mii_txd),
+      .mii_tx_en     (mii_tx_en),
+      .mii_tx_er     (mii_tx_er),
+      .rst_spur_rx_n ({NUM_SPUR{rst_n}}),
+      .rst_spur_tx_n ({NUM_SPUR{rst_n}}),
+      .gmii_rx_clk   (gmii_rx_clk),
+      .gmii_rxd      ({8 * NUM_TRUNK{1'b0}}),
+      .gmii_rx_dv    ({NUM_TRUNK{1'b0}}),
+      .gmii_rx_er    ({NUM_TRUNK{1'b0}}),
+      .gmii_tx_clk   (gmii_tx_clk),
+      .gmii_gtx_clk  (gmii_gtx_clk),
+      .gmii_txd      (gmii_txd),
+      .gmii_tx_en    (gmii_tx_en),
+      .gmii_tx_er    (gmii_tx_er),
+      .rst_trunk_rx_n({NUM_TRUNK{rst_n}}),
+      .rst_trunk_tx_n({NUM_TRUNK{rst_n}}),
+      .apb_psel      (apb_psel),
+      .apb_penable   (apb_penable),
+      .apb_pwrite    (apb_pwrite),
+      .apb_paddr     (apb_paddr),
+      .apb_pwdata    (32'h0000_0000),
+      .apb_pstrb     (4'h0),
+      .apb_prdata    (apb_prdata),
+      .apb_pready    (apb_pready),
+      .apb_pslverr   (apb_pslverr),
+      .irq           (irq),
+      .ptp_pps       (ptp_pps),
+      .ptp_time_sec  (ptp_time_sec),
+      .ptp_time_ns   (ptp_time_ns),
+      .ptp_time_valid(ptp_time_valid)
+  );
+
+  // Output checks
+  integer errors = 0;
+  reg checking = 1'b0;
+
+  task report_unknown;
+    input [8*16-1:0] name;
+    begin
+      errors = errors + 1;
+      if (errors <= 10) $display("ERROR %0t ns: %0s has unknown bits", $time, name);
+    end
+  endtask
+
+  always @(posedge clk_core) begin
+    if (checking) begin
+      if (^mii_tx_en === 1'bx) report_unknown("mii_tx_en");
+      if (^mii_tx_er === 1'bx) report_unknown("mii_tx_er");
+      if (^gmii_tx_en === 1'bx) report_unknown("gmii_tx_en");
+      if (^gmii_tx_er === 1'bx) report_unknown("gmii_tx_er");
+      if (^apb_pready === 1'bx) report_unknown("apb_pready");
+      if (^apb_pslverr === 1'bx) report_unknown("apb_pslverr");
+      if (^irq === 1'bx) report_unknown("irq");
+      if (^ptp_pps === 1'bx) report_unknown("ptp_pps");
+      if (^ptp_time_valid === 1'bx) report_unknown("ptp_time_valid");
+    end
+  end
+
+  // Sequence
+  integer cycles;
+
+  initial begin
+    #(RESET_NS);
+    @(negedge clk_core) rst_n = 1'b1;
+    #(SETTLE_NS);
+    @(negedge clk_core) checking = 1'b1;
+    #(CHECK_NS);
+
+    // The ID register answers once the init walk is over.
+    @(negedge clk_core);
+    apb_psel  = 1'b1;
+    apb_paddr = 16'h0000;
+    @(negedge clk_core) apb_penable = 1'b1;
+    cycles = 0;
+    @(posedge clk_core);
+    while (apb_pready !== 1'b1 && cycles < READY_LIMIT) begin
+      cycles = cycles + 1;
+      @(posedge clk_core);
+    end
+    if (apb_pready !== 1'b1) begin
+      errors = errors + 1;
+      $display("ERROR: no pready within %0d cycles", READY_LIMIT);
+    end else if (apb_prdata !== ID_VALUE || apb_pslverr !== 1'b0) begin
+      errors = errors + 1;
+      $display("ERROR: ID read returned %h, pslverr %b", apb_prdata, apb_pslverr);
+    end else begin
+      $display("ID read %h after %0d wait cycles", apb_prdata, cycles);
+    end
+    @(negedge clk_core);
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
+
+    if (^{mii_txd, gmii_txd, ptp_time_sec, ptp_time_ns} === 1'bx)
+      $display("NOTE: data outputs still hold unknown bits");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
