@@ -12,7 +12,7 @@ run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy=$out/$id
   rm -rf "$copy" && mkdir -p "$copy"
-  cp -r rtl dv Makefile "$copy"/
+  cp -r rtl dv syn Makefile "$copy"/
 
   # replace the line only if it still reads as drawn
   if ! ${PYTHON:-python3} - "$copy/$file" "$line" "$old" "$new" <<'PY'
@@ -46,6 +46,8 @@ PY
     echo -e "$id\tsurvived (wall-clock time-out)"
   elif [ $rc -ne 0 ]; then
     echo -e "$id\tkilled by $test"
+  elif ls dv/mutants/equiv/"${id}"_*.eqy > /dev/null 2>&1; then
+    echo -e "$id\tequivalent, proved by dv/mutants/equiv"
   elif grep -q "^$id[[:space:]]" dv/mutants/waivers.txt 2>/dev/null; then
     echo -e "$id\twaived"
   else
@@ -67,5 +69,10 @@ cat "$out/results.tsv"
 killed=$(grep -c 'killed' "$out/results.tsv")
 survived=$(grep -c 'survived' "$out/results.tsv")
 unbuilt=$(grep -c 'line gone\|does not build' "$out/results.tsv")
-echo "mutants: $killed killed, $survived survived, $unbuilt not built"
-[ "$survived" -eq 0 ] && [ "$unbuilt" -eq 0 ]
+equivalent=$(grep -c 'equivalent' "$out/results.tsv")
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $unbuilt not built"
+
+# the equivalence claims above stand only if every proof passes
+proofs=0
+BUILD=$out dv/mutants/equiv/run.sh || proofs=1
+[ "$survived" -eq 0 ] && [ "$unbuilt" -eq 0 ] && [ "$proofs" -eq 0 ]

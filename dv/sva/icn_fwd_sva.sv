@@ -30,8 +30,15 @@ module icn_fwd_fdb_sva (
     input logic [ 3:0] fdb_dc_wr_mask,
     input logic        fdb_wb_valid_q,
     input logic        fdb_s1_read,
-    input logic        fdb_init_wr
+    input logic        fdb_init_wr,
+    input logic        fdb_res_valid_q,
+    input logic [ 3:0] fdb_res_op_q
 );
+
+  localparam [3:0] OP_FLUSH = 4'd5;
+  localparam [3:0] OP_HDR = 4'd8;
+  localparam [3:0] OP_LEARN = 4'd9;
+  localparam [3:0] OP_AGE = 4'd10;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -79,6 +86,37 @@ module icn_fwd_fdb_sva (
   assert property (lu_rvalid |-> lu_open > 0);
   a_lu_bound :
   assert property (lu_open <= 8);
+
+  // Every result belongs to an accepted operation of its kind
+  logic res_lu, res_learn, res_cmd, res_age;
+  assign res_lu    = fdb_res_valid_q && (fdb_res_op_q == OP_HDR);
+  assign res_learn = fdb_res_valid_q && (fdb_res_op_q == OP_LEARN);
+  assign res_cmd   = fdb_res_valid_q && (fdb_res_op_q <= OP_FLUSH);
+  assign res_age   = fdb_res_valid_q && (fdb_res_op_q == OP_AGE);
+
+  int learn_open, cmd_open, age_open;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      learn_open <= 0;
+      cmd_open   <= 0;
+      age_open   <= 0;
+    end else begin
+      learn_open <= learn_open + int'(learn_valid && learn_ready) - int'(res_learn);
+      cmd_open   <= cmd_open + int'(cmd_valid && cmd_ready) - int'(res_cmd);
+      age_open   <= age_open + int'(age_valid && age_ready) - int'(res_age);
+    end
+  end
+
+  a_res_kind :
+  assert property (fdb_res_valid_q |-> res_lu || res_learn || res_cmd || res_age);
+  a_res_learn :
+  assert property (res_learn |-> learn_open > 0);
+  a_res_cmd :
+  assert property (res_cmd |-> cmd_open > 0);
+  a_res_age :
+  assert property (res_age |-> age_open > 0);
+  a_open_bound :
+  assert property (lu_open + learn_open + cmd_open + age_open <= 5);
 
 endmodule
 
@@ -207,7 +245,9 @@ bind icn_fwd_fdb icn_fwd_fdb_sva u_fwd_fdb_sva (
     .fdb_dc_wr_mask     (fdb_dc_wr_mask),
     .fdb_wb_valid_q     (fdb_wb_valid_q),
     .fdb_s1_read        (fdb_s1_read),
-    .fdb_init_wr        (fdb_init_wr)
+    .fdb_init_wr        (fdb_init_wr),
+    .fdb_res_valid_q    (fdb_res_valid_q),
+    .fdb_res_op_q       (fdb_res_op_q)
 );
 
 bind icn_fwd_vlan icn_fwd_vlan_sva u_fwd_vlan_sva (

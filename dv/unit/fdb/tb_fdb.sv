@@ -353,6 +353,7 @@ module tb_fdb;
   // Monitor: apply every accepted operation to the model in engine order
   int age_next_bucket = 0;
   int age_steps = 0;
+  int cmd_open = 0;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -366,7 +367,12 @@ module tb_fdb;
         exp_lu_hit_q.push_back(w >= 0);
         exp_lu_mask_q.push_back(w >= 0 ? model[b][w].mask : 15'd0);
       end
+      if (dut.u_fdb.cmd_rvalid) begin
+        if (cmd_open == 0) fail("command result without a command");
+        else cmd_open--;
+      end
       if (dut.u_fdb.cmd_valid && dut.u_fdb.cmd_ready) begin
+        cmd_open++;
         if (dut.u_fdb.cmd_op != cmd_op_pend) fail("engine took an unexpected command");
         exp_load  = 0;
         exp_full  = 0;

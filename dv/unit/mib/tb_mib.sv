@@ -270,6 +270,52 @@ module tb_mib;
            ));
   endtask
 
+  // A low-word read latches the high word. Reads of other counters, a carry into the high word
+  // and the other pair's reads must leave the latch alone until the high word of the pair is read.
+  task automatic latch_check(int p, int frames);
+    automatic int lo = frames + 1;
+    automatic int hi = frames + 2;
+    automatic int other = (frames == RX_FRAMES) ? TX_FRAMES : RX_FRAMES;
+    automatic string name = (frames == RX_FRAMES) ? "RX" : "TX";
+    logic [31:0] hi_before;
+    logic [31:0] value;
+    int rq;
+    int ak;
+
+    // low word just below a carry
+    hi_before = model[p][hi];
+    hot_port = p;
+    hot_counter = frames;
+    start(MODE_HOT, 65536 / NUM_SRC + 10);
+    while (model[p][lo] < 32'hFFE0_0000 && model[p][hi] == hi_before) @(negedge clk);
+    drain();
+    if (model[p][hi] != hi_before) fail($sformatf("%s latch phase overshot the carry", name));
+
+    read_counter(p, lo, value, rq, ak);
+    if (value !== model[p][lo])
+      fail($sformatf("%s low word %h, expected %h", name, value, model[p][lo]));
+
+    // other counters before the carry
+    check_exact((p + 1) % NP, hi, {name, " high word of another port while latched"});
+    check_exact(p, frames, {name, " frame counter while latched"});
+
+    start(MODE_HOT, 20);
+    while (busy_sources()) @(negedge clk);
+    drain();
+    if (model[p][hi] == hi_before) fail($sformatf("%s latch phase produced no carry", name));
+
+    // and after it, including the other pair of the same port
+    check_exact((p + 3) % NP, hi, {name, " high word of another port after the carry"});
+    check_exact(p, other + 1, {name, " latched, other low word"});
+    check_exact(p, other + 2, {name, " latched, other high word"});
+
+    read_counter(p, hi, value, rq, ak);
+    if (value !== hi_before)
+      fail($sformatf("%s latched high word %h, expected %h from the low read", name, value,
+                     hi_before));
+    check_exact(p, hi, {name, " high word read after the latched one"});
+  endtask
+
   function automatic logic [31:0] value_at(int p, int w, int t);
     logic [31:0] v = 32'h0;
     for (int i = 0; i < history[p][w].size(); i++)
@@ -357,33 +403,9 @@ module tb_mib;
     $display("hot phase: %0d events in total, port 5 TX octets %h%h", taken_total, model[5][5],
              model[5][4]);
 
-    // The latch holds the high word across a carry
-    hot_port = 9;
-    hot_counter = RX_FRAMES;
-    start(MODE_HOT, 65536 / NUM_SRC + 10);
-    while (model[9][1] < 32'hFFE0_0000 && model[9][2] == 0) @(negedge clk);
-    drain();
-    if (model[9][2] != 0) fail("latch phase overshot the carry");
-    begin
-      logic [31:0] hi_before;
-      logic [31:0] lo_read;
-      hi_before = model[9][2];
-      read_counter(9, 1, lo_read, rq, ak);
-      if (lo_read !== model[9][1]) fail("latch phase low word");
-      // a carry, a read of another port's high word and a TX pair read in between
-      hot_port = 9;
-      start(MODE_HOT, 20);
-      while (busy_sources()) @(negedge clk);
-      drain();
-      if (model[9][2] == hi_before) fail("latch phase produced no carry");
-      check_exact(3, 2, "other port's high word while latched");
-      check_exact(9, 4, "TX low word while RX latched");
-      check_exact(9, 5, "TX high word while RX latched");
-      read_counter(9, 2, data, rq, ak);
-      if (data !== hi_before)
-        fail($sformatf("latched high word %h, expected %h from the low read", data, hi_before));
-      check_exact(9, 2, "high word read after the latched one");
-    end
+    // The latch holds the high word across other reads and a carry
+    latch_check(9, RX_FRAMES);
+    latch_check(12, TX_FRAMES);
 
     check_all("end");
 
