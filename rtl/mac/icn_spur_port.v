@@ -258,7 +258,9 @@ module icn_spur_port #(
   wire             tx_cut;
   wire             tx_wd_busy;
   wire             tx_line_kill;
-  wire             tx_down = tx_cut || tx_wd_busy || txf_wr_in_reset || !cfg_tx_enable;
+  wire             tx_recover;
+  wire             tx_down = tx_cut || tx_wd_busy || (txf_wr_in_reset && !tx_recover) ||
+      !cfg_tx_enable;
 
   wire             txg_valid;
   wire             txg_ready;
@@ -401,6 +403,34 @@ module icn_spur_port #(
       .underrun     (mii_underrun)
   );
 
+  // Line reset release. The FIFO handshake after a transmit reset takes about eight line
+  // clocks, over 3 us on MII, so we show the port up once the core sees the release, and a
+  // frame queued from then on waits in the intake. The scheduler still sees the port closed
+  // until the FIFO runs. A reset too short for the core to see keeps the port down for its
+  // whole episode.
+  wire tx_line_rst_n_sync;
+  reg  tx_line_rst_n_q;
+  reg  tx_recover_q;
+
+  icn_reset_sync u_tx_line_rst_sync (
+      .clk      (clk_core),
+      .rst_in_n (rst_tx_n),
+      .rst_out_n(tx_line_rst_n_sync)
+  );
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      tx_line_rst_n_q <= 1'b1;
+      tx_recover_q    <= 1'b0;
+    end else begin
+      tx_line_rst_n_q <= tx_line_rst_n_sync;
+      tx_recover_q    <= init_done && txf_wr_in_reset && tx_line_rst_n_sync &&
+          (tx_recover_q || !tx_line_rst_n_q);
+    end
+  end
+
+  assign tx_recover = tx_recover_q;
+
   assign sts_tx_cut      = tx_cut;
   assign sts_tx_in_reset = txf_wr_in_reset;
   assign sts_port_down   = tx_down;
@@ -410,7 +440,7 @@ module icn_spur_port #(
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) tx_open_q <= 1'b0;
-    else tx_open_q <= tx_gap_open && txg_idle;
+    else tx_open_q <= tx_gap_open && txg_idle && !txf_wr_in_reset;
   end
 
   assign sts_tx_open = tx_open_q;

@@ -1036,6 +1036,8 @@ module tb_spur_mac;
     bytes_t f;
     bytes_t w;
     bytes_t q[4];
+    bytes_t follow;
+    realtime released;
     bit saw;
 
     // the frame offered in the first cycle after reset leaves after the walk
@@ -1234,6 +1236,38 @@ module tb_spur_mac;
     tx_send(good_frame(64), 1'b0, "after transmit reset");
     mib_count_check(MIB_PORT_DOWN, "transmit reset");
     mib_count_check(MIB_TX_FRAMES, "transmit reset");
+
+    // Transmit reset in mid-frame, released with the next frame offered at once. That frame
+    // is queued after the release, so it must go out whole. The release is synchronous to the
+    // line clock, and the offer comes at the next line clock edge.
+    f = good_frame(200);
+    follow = good_frame(64);
+    fork
+      tx_drive(f, 1'b0);
+      begin
+        while (!mii_tx_en) @(negedge mii_tx_clk);
+        repeat (75) @(negedge mii_tx_clk);
+        rst_tx_n = 1'b0;
+      end
+    join
+    #(20000);
+    @(negedge mii_tx_clk);
+    rst_tx_n = 1'b1;
+    released = $realtime;
+    fork
+      begin
+        @(posedge mii_tx_clk);
+        tx_drive(follow, 1'b0);
+      end
+    join_none
+    for (int i = 0; i < 4000 && sts_port_down; i++) @(posedge clk_core);
+    $display("transmit reset: port down for %0.1f ns after the release", $realtime - released);
+    tx_expect(f, T_TRUNC, "frame cut by transmit reset before an offer");
+    mib_expect(MIB_PORT_DOWN);
+    tx_expect(follow, T_EXACT, "frame offered at the transmit reset release");
+    mib_expect(MIB_TX_FRAMES, follow.size());
+    mib_count_check(MIB_PORT_DOWN, "offer at the transmit reset release");
+    mib_count_check(MIB_TX_FRAMES, "offer at the transmit reset release");
 
     // Transmit reset in the gap after a frame that went out whole. Well into the gap the
     // frame counts as sent. Right at its end it is counted exactly once, as sent or dropped.
