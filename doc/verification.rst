@@ -243,6 +243,17 @@ failing it.
   timestamping are not built. Every class is express, every gate open.
 * Metastability in the FIFO reset handshake is simulated only by a synchronizer model that
   resolves one edge late. The handshake has no Murphi model yet.
+* A trunk still counts as down for about 70 ns after its transmit reset is released, while its
+  FIFO finishes its reset episode, so a frame forwarded to it in that window is dropped as
+  ``PORT_DOWN``. Spurs no longer have this window. No test covers the trunk case.
+* No test holds all 14 ports at line rate with 1,522-byte frames at once. ``top-traffic`` runs
+  every port together with random sizes and gaps, because simulation covers only milliseconds.
+* The writers' two end-event slots suffice for the frame rates of the line ports. The host port
+  can inject faster than the header pipeline answers only if every other port posts headers at
+  once. An assertion flags a third pending event, but the design would then lose the frame's
+  cells.
+* After placement, the packet buffer's write enable reaches 24 macros across about 400 um with
+  only 0.21 ns of slack (``make pnr``, before clock tree and routing).
 * The aging timer starts at the core reset rather than at the end of the reset walk, so the first
   pass comes about 10 us early.
 * A dropped final fragment keeps its reassembly context open until the next start fragment
