@@ -213,6 +213,24 @@ Its counterexamples become these tests of the FRER unit, which is not built yet:
 * Refuse ``frerSeqRcvyHistoryLength`` copies in a row. The next copies are counted as rogue until
   the reset timeout, then delivery resumes.
 
+Planted faults
+--------------
+
+``dv/mutants/mutants.tsv`` holds 30 deliberate one-line faults, drawn with ``shuf`` by
+``dv/mutants/draw.py`` from the RTL of every unit built so far (common cells 3, ports 5,
+buffer manager 6, egress 5, decision path 6, software view 5), about half in control logic.
+Each operator comes from a fixed list. ``make mutants`` applies each fault to its own copy of
+the tree and runs the unit test named in its row, which must fail. A build error or a
+wall-clock time-out counts as a survivor, the testbench's cycle watchdog as a kill.
+
+The last run of ``make mutants`` killed 29 of them. The other, M06, turns ``+ 1`` into ``- 1``
+on a one-bit lane counter, which is the same function. ``dv/mutants/equiv`` proves it
+equivalent with eqy for both lane widths, and ``make mutants`` reruns that proof every time.
+Three faults first survived: M06, M17 (a result valid bit set by reset in the FDB engine) and
+M20 (a counter read between the two octet words dropping the latched high word). M17 and M20
+are now killed by a checker that ties every FDB result to an outstanding request and by a
+counter test that reads another counter between the two words across a carry.
+
 Planned tests of units not built yet
 ------------------------------------
 
