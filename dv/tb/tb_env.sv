@@ -49,6 +49,7 @@ package tb_env_pkg;
     `include "tests_errors.svh"
     `include "tests_resets.svh"
     `include "tests_review.svh"
+    `include "tests_cases.svh"
 
     task run();
       fork
@@ -76,6 +77,7 @@ package tb_env_pkg;
         "cell_drain":  test_cell_drain();
         "short_frame": test_short_frame();
         "bad_sa":      test_bad_sa();
+        "cases":       test_cases();
         default: begin
           fail($sformatf("unknown test %s", test_name));
           verdict();

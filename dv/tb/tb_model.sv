@@ -27,6 +27,7 @@ package tb_model;
   localparam int OPT_VERBOSE = icn_model_pkg::ICN_OPT_VERBOSE;
 
   byte unsigned buffer[MAX_BYTES];
+  byte unsigned read_buffer[MAX_BYTES];
   int           pcap[NUM_PORTS];
   bit           enabled;           // frames and accesses go to the model
   int           earlier_errors;    // model errors of runs before a re-init
@@ -86,10 +87,10 @@ package tb_model;
     enabled = 1;
   endfunction
 
-  function automatic void open_captures();
+  function automatic void open_captures(string folder = ".");
     for (int p = 0; p < NUM_PORTS; p++) begin
-      pcap[p] = icn_pcap_open($sformatf("tx_p%02d.pcap", p), 1);
-      if (pcap[p] < 0) fail($sformatf("cannot open tx_p%02d.pcap", p));
+      pcap[p] = icn_pcap_open($sformatf("%s/tx_p%02d.pcap", folder, p), 1);
+      if (pcap[p] < 0) fail($sformatf("cannot open %s/tx_p%02d.pcap", folder, p));
     end
   endfunction
 
@@ -110,9 +111,9 @@ package tb_model;
   endfunction
 
   // The captures start again with the model, so they match its expectations file
-  function automatic void resume();
+  function automatic void resume(string folder = ".");
     close();
-    open_captures();
+    open_captures(folder);
     if (icn_model_init(NUM_SPUR, NUM_TRUNK) != 0) fail("model: init refused");
     icn_model_set_option(OPT_LATENCY, STALL_PS);
     if (verbose) icn_model_set_option(OPT_VERBOSE, 1);
@@ -313,6 +314,18 @@ package tb_model;
   function automatic int pending(int port = -1);
     if (undecided > 0) return 1;
     return enabled ? icn_model_pending(port) : 0;
+  endfunction
+
+  // Closes one model run with its expectations file; later reports count its errors only
+  function automatic int report_run(string expect_path);
+    int n = 0;
+    settle();
+    if (enabled) begin
+      n = icn_model_report(expect_path);
+      earlier_errors += n;
+    end
+    enabled = 0;
+    return n;
   endfunction
 
   function automatic int report(string expect_path);

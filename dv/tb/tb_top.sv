@@ -153,6 +153,7 @@ module tb_top;
       "desc_flood", "errors_rx", "jabber", "short_frame":     return 6000.0;
       "vlan", "aging", "reset_lines", "reset_core":           return 9000.0;
       "cell_drain", "reset_port", "congestion":               return 10000.0;
+      "cases":                                                return 40000.0;
       default:                                               return 15000.0;
     endcase
   endfunction

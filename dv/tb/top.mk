@@ -8,6 +8,18 @@ TOP_FLAGS = --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-styl
             --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 TOP_RUN   = +seed=1 +verilator+rand+reset+2 +verilator+seed+1
 
+# The cases test replays generated stimulus, one capture folder per case. Spur traffic runs at
+# about 50 s of wall time per simulated ms, so only the short cases are replayed.
+TOP_CASES = trap_ptp static_fdb full_bucket host_inject
+comma := ,
+empty :=
+space := $(empty) $(empty)
+
+top_prepare_cases = $(PYTHON) dv/tests/cases/gen_cases.py $(TOP_DIR)/cases/input > /dev/null && \
+                    mkdir -p $(addprefix $(TOP_DIR)/cases/,$(TOP_CASES))
+top_args_cases    = +cases=$(abspath $(TOP_DIR)/cases/input) +case_names=$(subst $(space),$(comma),$(strip $(TOP_CASES)))
+top_check_cases   = $(addprefix $(TOP_DIR)/cases/,$(TOP_CASES))
+
 .PHONY: build-top top
 
 $(TOP_DIR)/tb_top: $(TOP_SRC)
@@ -24,10 +36,12 @@ build-top-%: build-top
 # match the expectations file.
 top-%: build-top
 	rm -rf $(TOP_DIR)/$* && mkdir -p $(TOP_DIR)/$*
-	cd $(TOP_DIR)/$* && timeout 900 ../tb_top +test=$* $(TOP_RUN) > run.log 2>&1; \
+	$(top_prepare_$*)
+	cd $(TOP_DIR)/$* && timeout 900 ../tb_top +test=$* $(TOP_RUN) $(top_args_$*) > run.log 2>&1; \
 	    rc=$$?; grep -h '^latency_\|^TEST' run.log; \
 	    if [ $$rc -eq 124 ]; then echo "TEST FAILED: wall-clock time-out"; exit 1; fi; \
 	    grep -q '^TEST PASSED' run.log && [ $$rc -eq 0 ] || { tail -20 run.log; exit 1; }
-	$(PYTHON) dv/scripts/check_egress.py $(TOP_DIR)/$*/expect.tsv $(TOP_DIR)/$*
+	rc=0; for dir in $(or $(top_check_$*),$(TOP_DIR)/$*); do \
+	    $(PYTHON) dv/scripts/check_egress.py $$dir/expect.tsv $$dir || rc=1; done; exit $$rc
 
 top: $(addprefix top-,$(TOP_TESTS))
