@@ -4,6 +4,7 @@ import argparse
 import pathlib
 import re
 import subprocess
+import tempfile
 
 # Fault operators, tried in this order on a drawn line; the first that applies is used.
 OPERATORS = [
@@ -87,10 +88,11 @@ def main():
 
     rows = candidates([pathlib.Path(f) for f in args.files])
     listing = "\n".join(f"{i}" for i in range(len(rows))) + "\n"
-    seed_file = pathlib.Path("/tmp/mutant-seed")
-    seed_file.write_text(args.seed * 4096)
-    drawn = subprocess.run(["shuf", f"--random-source={seed_file}"], input=listing,
-                           capture_output=True, text=True, check=True).stdout.split()
+    with tempfile.NamedTemporaryFile("w", suffix=".seed") as seed_file:
+        seed_file.write(args.seed * 4096)
+        seed_file.flush()
+        drawn = subprocess.run(["shuf", f"--random-source={seed_file.name}"], input=listing,
+                               capture_output=True, text=True, check=True).stdout.split()
 
     # half control lines, half datapath lines where the unit has both
     want_control = (args.count + 1) // 2
