@@ -65,6 +65,7 @@ package tb_env_pkg;
         "host_pop":    test_host_pop();
         "congestion":  test_congestion();
         "traffic":     test_traffic();
+        "line_rate":   test_line_rate();
         "errors_rx":   test_errors_rx();
         "jabber":      test_jabber();
         "rx_timeout":  test_rx_timeout();

@@ -649,3 +649,126 @@
     rd(host_reg(ICN_REG_HOST_RX_STATUS), value);
     if (value != 0) fail($sformatf("HOST_RX_STATUS reads %08x after the last frame", value));
   endtask
+
+  // Every line port at line rate into a partner of its own speed, with host injections on top
+  function int partner_of(int port);
+    return port < NUM_SPUR ? port ^ 1 : 25 - port;
+  endfunction
+
+  function octets_t numbered_frame(int port, int length, int number);
+    octets_t f = make_frame(mac_of(partner_of(port)), mac_of(port), length, -1, 0, 0, 16'h88B5, gen);
+    repeat (4) void'(f.pop_back());
+    f[14] = 8'(number >> 8);
+    f[15] = 8'(number);
+    append_fcs(f);
+    return f;
+  endfunction
+
+  int line_frames[NUM_PORTS];
+  longint line_octets[NUM_PORTS];
+
+  // Spurs send 64, 64, 1522, 64, 64, 1522, 64, 64, odd spurs with the long frames one place
+  // later, and end on short frames so that the drain is short.
+  task line_rate_spur(int port, output real busy_ns);
+    busy_ns = 0;
+    for (int i = 0; i < 8; i++) begin
+      int length = i == 2 + port % 2 || i == 5 ? 1522 : 64;
+      octets_t f = numbered_frame(port, length, i);
+      tb_model::expect_frame(partner_of(port), f);
+      send(port, f);
+      line_frames[port]++;
+      line_octets[port] += length;
+      busy_ns += real'(length + 20) * 800.0;
+    end
+  endtask
+
+  // Trunks send one 1522-byte frame in every eight for as long as the spurs are busy
+  task line_rate_trunk(int port, real busy_ns);
+    port_agent ag = agent(port);
+    real elapsed = 0;
+    for (int n = 0; elapsed < busy_ns; n++) begin
+      int length = n % 8 == 3 ? 1522 : 64;
+      send(port, numbered_frame(port, length, n));
+      line_frames[port]++;
+      line_octets[port] += length;
+      elapsed += real'(length + 20) * 8.0;
+      while (ag.queued > 3) #200;
+    end
+  endtask
+
+  task line_rate_host(output int frames[NUM_PORTS], output longint octets[NUM_PORTS]);
+    int targets[4] = '{1, 4, 7, 10};
+    int classes[4] = '{7, 3, 0, 5};
+    foreach (targets[i]) begin
+      octets_t f, g;
+      bit err;
+      #300000;
+      f = make_frame(mac_of(targets[i], 1), mac_of(HOST_PORT), 64 + 19 * i, -1, 0, 0, 16'h88B5, gen);
+      g = f;
+      repeat (4) void'(g.pop_back());
+      tb_model::expect_frame(targets[i], f);
+      host_inject(g, 15'(1) << targets[i], classes[i], err);
+      if (err) fail($sformatf("host injection to port %0d refused", targets[i]));
+      frames[targets[i]]++;
+      octets[targets[i]] += f.size();
+    end
+  endtask
+
+  task test_line_rate();
+    int first[NUM_PORTS];
+    int host_frames_to[NUM_PORTS];
+    longint host_octets_to[NUM_PORTS];
+    real busy_ns, spur_ns;
+    logic [31:0] value;
+    power_on();
+    for (int p = 0; p < NUM_PORTS - 1; p++) fdb_static(mac_of(p), 1, 15'(1) << p);
+    for (int p = 0; p < NUM_SPUR; p++) tb_model::strict[p] = 1;
+    host_poll = 1;
+    for (int p = 0; p < NUM_PORTS; p++) first[p] = agent(p).egress.size();
+
+    // All lines start together
+    busy_ns = 0;
+    for (int p = 0; p < NUM_SPUR; p++) begin
+      line_rate_spur(p, spur_ns);
+      if (spur_ns > busy_ns) busy_ns = spur_ns;
+    end
+    fork
+      line_rate_trunk(12, busy_ns);
+      line_rate_trunk(13, busy_ns);
+      line_rate_host(host_frames_to, host_octets_to);
+    join
+    note($sformatf("line rate: %0d frames per spur, %0d and %0d per trunk, %0.0f us of traffic",
+                   line_frames[0], line_frames[12], line_frames[13], busy_ns / 1000.0));
+    drain(3000.0, 200.0);
+
+    // Trunk copies arrive whole and in order
+    for (int t = 12; t <= 13; t++) begin
+      int count = agent(t).egress.size() - first[t];
+      if (count != line_frames[partner_of(t)])
+        fail($sformatf("trunk %0d sent %0d frames, its partner received %0d", t, count, line_frames[partner_of(t)]));
+      for (int i = 0; i < count; i++) begin
+        octets_t d = agent(t).egress[first[t] + i].data;
+        if (d.size() < 64 || {d[14], d[15]} != 16'(i)) begin
+          fail($sformatf("trunk %0d frame %0d out of order or cut, %0d bytes", t, i, d.size()));
+          break;
+        end
+      end
+    end
+
+    // Counters: every frame in and out, and no drop of any reason
+    for (int p = 0; p < NUM_PORTS - 1; p++) begin
+      int q = partner_of(p);
+      expect_counter(p, ICN_MIB_RX_FRAMES, line_frames[p]);
+      expect_counter(p, ICN_MIB_RX_OCTETS_LO, int'(line_octets[p]));
+      expect_counter(p, ICN_MIB_TX_FRAMES, line_frames[q] + host_frames_to[p]);
+      expect_counter(p, ICN_MIB_TX_OCTETS_LO, int'(line_octets[q] + host_octets_to[p]));
+      if (agent(p).egress.size() - first[p] != line_frames[q] + host_frames_to[p])
+        fail($sformatf("port %0d sent %0d frames, expected %0d", p, agent(p).egress.size() - first[p],
+                       line_frames[q] + host_frames_to[p]));
+    end
+    for (int p = 0; p < NUM_PORTS; p++)
+      for (int r = 1; r < ICN_RSN_COUNT; r++) begin
+        read_counter(p, ICN_MIB_DROP_BASE + r, value);
+        if (value != 0) fail($sformatf("port %0d counted %0d drops of reason %0d at line rate", p, value, r));
+      end
+  endtask
