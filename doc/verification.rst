@@ -77,27 +77,29 @@ Cover points
 These are the corner cases the tests must reach. Each is hit by the test named, which either
 counts it in its log or forces it by construction.
 
-=====================================================  ==========================================
-Cover point                                            Hit by
-=====================================================  ==========================================
-header done in the same cycle as the frame's end       ``unit-writer`` (forced, counted)
-allocator dry at a frame's first byte, and mid-frame   ``unit-writer``, ``top-cell_drain``
-dequeue racing a flush of the same queue               ``unit-bqm`` (both outcomes counted)
-two releases of one multicast frame in one cycle       ``unit-bqm``
-last free cell allocated while a splice lands          ``unit-bqm`` (16 offsets)
-descriptors exhausted by a broadcast flood             ``unit-bqm``, ``top-desc_flood``
-learn into a full bucket, two learns of one address    ``unit-fdb``
-FDB command racing learns                              ``unit-fdb``
-W1C write in the same cycle as its event               ``unit-regs`` (every cycle of the write)
-counter read and increment of one counter together     ``unit-mib``
-FIFO reset of either side shorter than a clock cycle   ``unit-cdc_fifo``
-jabber cut-off and re-enable during a burst            ``unit-spur_mac``, ``top-jabber``
-transmit clock stopped in mid-frame                    ``unit-spur_mac``, ``top-tx_watchdog``
-every line domain reset alone in mid-traffic           ``top-reset_lines``, ``top-reset_core``
-frame on the first receive edge after a reset          ``top-reset_lines``, ``top-reset_core``
-class 7 frame enqueued during a spur's gap             ``top-congestion``
-every egress edit (insert, remove, VID 0 rewrite)      ``unit-reader``, ``top-vlan``
-=====================================================  ==========================================
+==================================================================  ===========================================================================================================
+Cover point                                                         Hit by
+==================================================================  ===========================================================================================================
+header done in the same cycle as the frame's end                    ``unit-writer`` (forced, counted)
+allocator dry at a frame's first byte, and mid-frame                ``unit-writer``, ``top-cell_drain``
+dequeue racing a flush of the same queue                            ``unit-bqm`` (both outcomes counted)
+two releases of one multicast frame in one cycle                    ``unit-bqm``
+last free cell allocated while a splice lands                       ``unit-bqm`` (16 offsets)
+descriptors exhausted by a broadcast flood                          ``unit-bqm``, ``top-line_rate`` all 14 line ports receiving back-to-back 64- and 1,522-byte frames at once,
+forwarded to partner ports of the same speed, with no drop allowed
+``top-desc_flood``
+learn into a full bucket, two learns of one address                 ``unit-fdb``
+FDB command racing learns                                           ``unit-fdb``
+W1C write in the same cycle as its event                            ``unit-regs`` (every cycle of the write)
+counter read and increment of one counter together                  ``unit-mib``
+FIFO reset of either side shorter than a clock cycle                ``unit-cdc_fifo``
+jabber cut-off and re-enable during a burst                         ``unit-spur_mac``, ``top-jabber``
+transmit clock stopped in mid-frame                                 ``unit-spur_mac``, ``top-tx_watchdog``
+every line domain reset alone in mid-traffic                        ``top-reset_lines``, ``top-reset_core``
+frame on the first receive edge after a reset                       ``top-reset_lines``, ``top-reset_core``
+class 7 frame enqueued during a spur's gap                          ``top-congestion``
+every egress edit (insert, remove, VID 0 rewrite)                   ``unit-reader``, ``top-vlan``
+==================================================================  ===========================================================================================================
 
 Top-level tests
 ---------------
@@ -292,8 +294,6 @@ failing it.
 * A trunk still counts as down for about 70 ns after its transmit reset is released, while its
   FIFO finishes its reset episode, so a frame forwarded to it in that window is dropped as
   ``PORT_DOWN``. Spurs no longer have this window. No test covers the trunk case.
-* No test holds all 14 ports at line rate with 1,522-byte frames at once. ``top-traffic`` runs
-  every port together with random sizes and gaps, because simulation covers only milliseconds.
 * The writers' two end-event slots suffice for the frame rates of the line ports. The host port
   can inject faster than the header pipeline answers only if every other port posts headers at
   once. An assertion flags a third pending event, but the design would then lose the frame's
