@@ -106,41 +106,42 @@ Every top-level test runs the full-size switch (12 spurs, 2 trunks) under ``dv/t
 with every egress frame matched by the reference model, every counter reconciled at the end,
 and every capture decoded by tshark with its FCS checked.
 
-=============================================================================================  ==============================================================================
-Test                                                                                           What it checks
-=============================================================================================  ==============================================================================
-``top-smoke``                                                                                  spur to spur, trunk to spur and spur to trunk after learning, flooding of
-                                                                                               unknown unicast and broadcast
-``top-registers``                                                                              every register's reset value and access type, pslverr cases, unmapped
-                                                                                               counters, write-only reads, re-enables that are not counted
-``top-latency``                                                                                an express 64-byte frame from a trunk to an idle spur, measured from its last
-                                                                                               ingress byte to ``tx_en`` (``latency_trunk_to_spur_ns``), against 2 us
-``top-vlan``                                                                                   VLAN membership, tagged and untagged egress, priority tags, host copies
-                                                                                               unedited
-``top-aging``                                                                                  learning and aging with a short ``AGE_TIME``
-``top-host``                                                                                   injection to several ports, extraction of trapped frames
-``top-host_pop``                                                                               ``HOST_RX_POP`` in mid-frame, after a whole frame and with nothing ready
-``top-congestion``                                                                             several spurs to one spur, strict priority, a class 7 frame enqueued during a
-                                                                                               gap going first, admission drops
-``top-traffic``                                                                                random traffic on all 14 ports and the host port, static multicast entries,
-                                                                                               learning, VLANs, congestion
-``top-errors_rx``                                                                              bad FCS, runts, ``rx_er``, oversize on a trunk
-``top-jabber``                                                                                 jabber cut-off, frames while cut off, the counted re-enable
-``top-rx_timeout``                                                                             a receive clock stopped in mid-frame
-``top-tx_watchdog``                                                                            a transmit clock stopped in mid-frame; the rest of the old frame never leaves
-``top-tx_max_bytes`` the byte limit of one transmission, preamble and SFD included
-``top-reset_lines``                                                                            spur and trunk receive and transmit resets, each alone in mid-traffic, with
-                                                                                               a frame on the first receive edge after each recovery window
-``top-reset_port``                                                                             port disable and enable under load
-``top-reset_core``                                                                             the core reset in mid-traffic, an APB access in the first cycle after it and a
-                                                                                               frame on the first edge after the recovery window
-``top-line_rate`` all 14 line ports receiving back-to-back 64- and 1,522-byte frames at once,
-forwarded to partner ports of the same speed, with no drop allowed
-``top-desc_flood``                                                                             a minimum-frame broadcast flood that runs out of descriptors and is counted
-``top-cell_drain``                                                                             overload that empties the free cell list, then ``FREE_CELLS`` back at rest
-``top-short_frame``                                                                            a 64-byte frame whose header finishes after its end
-``top-bad_sa``                                                                                 a frame with a corrupted SA and a bad FCS leaves the FDB unchanged
-=============================================================================================  ==============================================================================
+====================  ==========================================================================================
+Test                  What it checks
+====================  ==========================================================================================
+``top-smoke``         spur to spur, trunk to spur and spur to trunk after learning, flooding of unknown unicast
+                      and broadcast
+``top-registers``     every register's reset value and access type, pslverr cases, unmapped counters, write-only
+                      reads, re-enables that are not counted
+``top-latency``       an express 64-byte frame from a trunk to an idle spur, measured from its last ingress byte
+                      to ``tx_en`` (``latency_trunk_to_spur_ns``), against 2 us
+``top-vlan``          VLAN membership, tagged and untagged egress, priority tags, host copies unedited
+``top-aging``         learning and aging with a short ``AGE_TIME``
+``top-host``          injection to several ports, extraction of trapped frames
+``top-host_pop``      ``HOST_RX_POP`` in mid-frame, after a whole frame and with nothing ready
+``top-congestion``    several spurs to one spur, strict priority, a class 7 frame enqueued during a gap going
+                      first, admission drops
+``top-traffic``       random traffic on all 14 ports and the host port, static multicast entries, learning,
+                      VLANs, congestion
+``top-errors_rx``     bad FCS, runts, ``rx_er``, oversize on a trunk
+``top-jabber``        jabber cut-off, frames while cut off, the counted re-enable
+``top-rx_timeout``    a receive clock stopped in mid-frame
+``top-tx_watchdog``   a transmit clock stopped in mid-frame; the rest of the old frame never leaves
+``top-tx_max_bytes``  the byte limit of one transmission, preamble and SFD included
+``top-reset_lines``   spur and trunk receive and transmit resets, each alone in mid-traffic, with a frame on the
+                      first receive edge after each recovery window
+``top-reset_port``    port disable and enable under load
+``top-reset_core``    the core reset in mid-traffic, an APB access in the first cycle after it and a frame on
+                      the first edge after the recovery window
+``top-line_rate``     all 14 line ports receiving back-to-back 64- and 1,522-byte frames at once, forwarded to
+                      partner ports of the same speed, with no drop allowed
+``top-desc_flood``    a minimum-frame broadcast flood that runs out of descriptors and is counted
+``top-cell_drain``    overload that empties the free cell list, then ``FREE_CELLS`` back at rest
+``top-short_frame``   a 64-byte frame whose header finishes after its end
+``top-bad_sa``        a frame with a corrupted SA and a bad FCS leaves the FDB unchanged
+``top-cases``         the scapy-built cases (trap and PTP, static FDB, full bucket, host injection) replayed
+                      from pcap, each with its own configuration
+====================  ==========================================================================================
 
 The testbench cannot provoke ``TX_UNDERRUN`` from the pins, and it sends no oversize frame on a
 spur because one takes 1.2 ms. Simulation runs at about 12,000 core cycles per second, so the
