@@ -50,6 +50,7 @@ package tb_env_pkg;
     `include "tests_resets.svh"
     `include "tests_review.svh"
     `include "tests_cases.svh"
+    `include "tests_ptp.svh"
 
     task run();
       fork
@@ -79,6 +80,7 @@ package tb_env_pkg;
         "short_frame": test_short_frame();
         "bad_sa":      test_bad_sa();
         "cases":       test_cases();
+        "ptp":         test_ptp();
         default: begin
           fail($sformatf("unknown test %s", test_name));
           verdict();
