@@ -139,6 +139,8 @@ Test                  What it checks
 ``top-cell_drain``    overload that empties the free cell list, then ``FREE_CELLS`` back at rest
 ``top-short_frame``   a 64-byte frame whose header finishes after its end
 ``top-bad_sa``        a frame with a corrupted SA and a bad FCS leaves the FDB unchanged
+``top-ptp``           the PTP clock's time bus, 1PPS and time-valid outputs cycle by cycle against a model of the
+                      specification through a set, a rate trim, offsets across second boundaries and a capture
 ``top-cases``         the scapy-built cases (trap and PTP, static FDB, full bucket, host injection) replayed
                       from pcap, each with its own configuration
 ====================  ==========================================================================================
