@@ -600,9 +600,9 @@ Offset  Name                 Type  Reset     Fields
 ======  ===================  ====  ========  =============================================
 
 Capture copies the current time into the read registers in one cycle. Set loads the set
-registers and clears the fraction. Add offset adds ``TIME_OFFSET`` to the time, borrowing from or
-carrying into the seconds, and the cycle that applies it still adds the normal increment. ``ptp_time_valid`` rises with the first set. ``TIME_SET_NS`` and the
-magnitude of ``TIME_OFFSET`` must be below 10^9, and the time is undefined after a command that
-breaks this rule. A new ``TIME_INCR_NS`` or ``TIME_INCR_FRAC`` takes effect within two cycles of
-its write. A command word with
-several bits does capture, then set, then add.
+registers and clears the fraction. Add offset adds ``TIME_OFFSET`` to the time, borrowing from
+or carrying into the seconds, and the cycle that applies it still adds the normal increment.
+``ptp_time_valid`` rises with the first set. ``TIME_SET_NS`` and the magnitude of
+``TIME_OFFSET`` must be below 10^9, and the time is undefined after a command that breaks this
+rule. A new ``TIME_INCR_NS`` or ``TIME_INCR_FRAC`` takes effect within two cycles of its write.
+A command word with several bits does capture, then set, then add.
