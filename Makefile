@@ -9,7 +9,6 @@ PYTHON    ?= python3
 
 RTL_F     := rtl/icn_switch.f
 MODELS_F  := rtl/sim_models.f
-SVA_F     := dv/sva/sva.f
 UNITS     := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS := $(shell sed -e 's/#.*//' dv/tests/top_tests.txt 2>/dev/null)
 

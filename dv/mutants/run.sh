@@ -15,21 +15,7 @@ run_one() {
   cp -r rtl dv syn Makefile "$copy"/
 
   # replace the line only if it still reads as drawn
-  if ! ${PYTHON:-python3} - "$copy/$file" "$line" "$old" "$new" <<'PY'
-import sys
-path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
-lines = open(path).read().split("\n")
-if number > len(lines) or lines[number - 1].strip() != old:
-    # the line may have moved since it was drawn: take it if it is still there exactly once
-    found = [i + 1 for i, line in enumerate(lines) if line.strip() == old]
-    if len(found) != 1:
-        sys.exit(1)
-    number = found[0]
-indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-lines[number - 1] = indent + new
-open(path, "w").write("\n".join(lines))
-PY
-  then
+  if ! ${PYTHON:-python3} dv/mutants/apply.py "$copy/$file" "$line" "$old" "$new" "$copy/$file"; then
     echo -e "$id\tline gone"
     return
   fi

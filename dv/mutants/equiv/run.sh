@@ -24,20 +24,7 @@ for config in dv/mutants/equiv/*.eqy; do
 
   # gate.v is the row's file with the row applied as dv/mutants/run.sh does it, following a
   # line that moved. A line that is gone or no longer unique fails the proof.
-  if ! ${PYTHON:-python3} - "$file" "$line" "$old" "$new" "$work/gate.v" <<'PY'
-import sys
-path, number, old, new, gate = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4], sys.argv[5]
-lines = open(path).read().split("\n")
-if number > len(lines) or lines[number - 1].strip() != old:
-    found = [i + 1 for i, line in enumerate(lines) if line.strip() == old]
-    if len(found) != 1:
-        sys.exit(1)
-    number = found[0]
-indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-lines[number - 1] = indent + new
-open(gate, "w").write("\n".join(lines))
-PY
-  then
+  if ! ${PYTHON:-python3} dv/mutants/apply.py "$file" "$line" "$old" "$new" "$work/gate.v"; then
     echo -e "$name\tline gone ($file:$line)"
     failed=1
     continue
