@@ -512,6 +512,13 @@ again by the same rule. The preempt decision is taken on every nibble on a spur 
 byte on a trunk, so an express frame that becomes ready while the fragment's last byte is
 being sent still ends the fragment at that byte.
 
+Between mPackets, express frames go first. An express frame whose class meets rules 1 to 4 of
+"Scheduled traffic" before the gap after the previous mPacket ends is sent ahead of a
+continuation and ahead of a new preemptable frame. A second express frame that arrives while
+the first is on the wire therefore follows it directly, and never waits for a continuation as
+well. The choice is made within 20 ns after the gap ends. An express frame that comes later
+waits for the preemptable mPacket that has started, and cuts it by the rule above.
+
 A frame of fewer than ``64 * (1 + addFragSize) + 60`` bytes is never preempted. A remainder of
 up to ``64 * addFragSize + 123`` bytes cannot be split. The longest wait for the wire that an
 express frame can meet is therefore a continuation mPacket of that many data bytes:

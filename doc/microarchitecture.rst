@@ -374,7 +374,9 @@ Signal                Width  Meaning
                              and the previous gap is nearly written, or, while preemption is
                              active, a preemptable mPacket is on the line; closed while a
                              verify or respond is owed and no preemptable frame is open
-``sts_ptx_open``      1      the preemptable path can take a new frame now
+``sts_ptx_open``      1      the preemptable path can take a new frame now: no preemptable
+                             frame is open, the express path has been open for 8 cycles and
+                             ``tx_pending`` is low
 ``sts_mm_status``     3      verify status code of the interface specification
 ``sts_mm_active``     1      preemption active
 ``sts_mm_verifying``  1      status initial or verifying, when the short-frame rule applies
@@ -384,6 +386,18 @@ Signal                Width  Meaning
 ``sts_tx_pre``        1      that mPacket is preemptable
 ``ev_verify_fail``    1      one-cycle strobe when verification fails, for the interrupt
 ====================  =====  ==================================================================
+
+The express path needs about 30 cycles from the scheduler's offer to the first byte at the
+eMAC intake, while a continuation is ready at once. So that an express frame waiting in its
+queue is not overtaken when the gap ends, the port takes ``tx_pending`` from the top level,
+high while the scheduler offers on the express path (``exp_sel_valid``) or the express reader
+is busy with a frame. The merge sublayer registers it and starts no continuation or new
+preemptable frame, and keeps ``sts_ptx_open`` low, until the express path has been open for
+8 cycles and ``tx_pending`` is low. The offer shows in ``tx_pending`` three cycles after the
+merge sublayer opens the path (the port's register of ``sts_tx_open``, the pick register, and
+the merge sublayer's own register), so a scheduler that takes longer to offer must raise the
+settle count (``EXPRESS_SETTLE``) with it. On a trunk the path opens at the start of the gap,
+so the wait costs nothing there, and on a spur it adds 20 ns to a gap of 9.6 us.
 
 A transmit FIFO reset takes ``tx_en`` low at once, but the reset and the FIFO handshake can
 end well before a whole gap has passed (a 2 us reset on a spur is back after about 5.4 us, and

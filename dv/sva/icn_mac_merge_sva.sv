@@ -12,6 +12,7 @@ module icn_mac_merge_sva (
     input logic        p_ready,
     input logic        p_last,
     input logic        e_draining,
+    input logic        e_pending,
     input logic        p_draining,
     input logic        p_len_load,
     input logic [10:0] p_len,
@@ -141,6 +142,10 @@ module icn_mac_merge_sva (
   // An express frame waiting takes the first legal point too
   a_express_cuts :
   assert property (@(posedge clk) disable iff (!rst_n) e_valid && legal_point |-> !p_data_take);
+
+  // An express frame offered or in its reader goes before any preemptable mPacket
+  a_express_first :
+  assert property (@(posedge clk) disable iff (!rst_n) start_s || start_c |-> !$past(e_pending));
 
   // Delimiters and counts
   a_s_frame_count :

@@ -22,6 +22,7 @@ module icn_mac_merge #(
     input  wire [7:0] e_data,
     input  wire       e_last,
     input  wire       e_idle,
+    input  wire       e_pending,
 
     // pMAC byte stream, and the frame length taken with the first byte at its intake
     input  wire        p_valid,
@@ -98,6 +99,11 @@ module icn_mac_merge #(
 );
 
   localparam [1:0] RESPOND_MAX = 2'd3;
+
+  // The scheduler shows an offer on the express path three cycles after tx_open rises (port
+  // register, pick, our register of e_pending), so a preemptable mPacket waits this long after
+  // the path opens before it may start.
+  localparam [3:0] EXPRESS_SETTLE = 4'd8;
 
   // Hold and length registers
   reg        mm_hold_q;
@@ -176,6 +182,7 @@ module icn_mac_merge #(
   wire        p_open;
   wire        cur_pre;
   wire        vr_waiting;
+  wire        e_wait;
   /* verilator lint_off UNUSEDSIGNAL */
   // fragment decisions, seen by the bound checker
   wire        cut_take;
@@ -190,6 +197,7 @@ module icn_mac_merge #(
       .e_ready        (e_ready),
       .e_data         (e_data),
       .e_last         (e_last),
+      .e_wait         (e_wait),
       .p_valid        (p_valid),
       .p_ready        (p_ready),
       .p_data         (p_data),
@@ -267,8 +275,29 @@ module icn_mac_merge #(
   assign tx_open = e_idle && !e_draining && !vr_waiting &&
       (cdc_gap_open || (mm_active && cur_pre && tx_busy));
 
+  // Express frame on its way
+  // An express frame that waits in its queue reaches the eMAC intake only some 30 cycles after
+  // the path opens, while a continuation is ready at once. So no preemptable mPacket starts, and
+  // the preemptable path stays closed, until the express path has been open for the settle time
+  // with nothing offered or fetched on it.
+  reg [3:0] mm_settle_q;
+  reg       mm_e_pending_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mm_settle_q    <= 4'd0;
+      mm_e_pending_q <= 1'b0;
+    end else begin
+      mm_e_pending_q <= e_pending;
+      if (!tx_open) mm_settle_q <= 4'd0;
+      else if (mm_settle_q != EXPRESS_SETTLE) mm_settle_q <= mm_settle_q + 4'd1;
+    end
+  end
+
+  assign e_wait = (mm_settle_q != EXPRESS_SETTLE) || mm_e_pending_q;
+
   assign ptx_open = mm_active && p_idle && !p_open && !p_draining && !mm_hold_q && e_idle &&
-      !e_draining && !vr_waiting && cdc_gap_open;
+      !e_draining && !vr_waiting && cdc_gap_open && !e_wait;
 
   assign tx_active = tx_busy;
   assign tx_pre    = tx_busy && cur_pre;

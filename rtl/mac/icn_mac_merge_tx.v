@@ -17,6 +17,7 @@ module icn_mac_merge_tx (
     output wire       e_ready,
     input  wire [7:0] e_data,
     input  wire       e_last,
+    input  wire       e_wait,
 
     // pMAC byte stream and the wire length of its frame
     input  wire        p_valid,
@@ -120,12 +121,15 @@ module icn_mac_merge_tx (
   // ---------------------------------------------------------------------------------------
   // Next mPacket
 
+  // A continuation or a new preemptable frame also gives way to an express frame that the
+  // scheduler has offered or the express reader is still fetching.
   wire        sel_e = e_valid && !mtx_drain_e_q;
-  wire        sel_cont = mtx_p_touched && !hold;
+  wire        sel_cont = mtx_p_touched && !hold && !e_wait;
   wire        sel_vr_ok = !mtx_p_touched;
   wire        sel_respond = respond_req && sel_vr_ok;
   wire        sel_verify = verify_req && sel_vr_ok;
-  wire        sel_p_new = p_valid && !mtx_p_touched && !mtx_drain_p_q && !(mm_active && hold);
+  wire        sel_p_new = p_valid && !mtx_p_touched && !mtx_drain_p_q && !(mm_active && hold) &&
+      !e_wait;
 
   // A start waits out the cycle in which the codec reports an outcome, so the outcome is
   // always taken against the mPacket it belongs to.

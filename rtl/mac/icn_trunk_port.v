@@ -38,6 +38,8 @@ module icn_trunk_port #(
     input  wire       tx_first,
     input  wire       tx_last,
     input  wire       tx_fcs_gen,
+    // the scheduler offers an express frame or the express reader holds one
+    input  wire       tx_pending,
 
     // preemptable transmit stream
     input  wire        ptx_valid,
@@ -398,6 +400,7 @@ module icn_trunk_port #(
       .e_data               (txg_data),
       .e_last               (txg_last),
       .e_idle               (txg_idle),
+      .e_pending            (tx_pending),
       .p_valid              (ptxg_valid),
       .p_ready              (ptxg_ready),
       .p_data               (ptxg_data),

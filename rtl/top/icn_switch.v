@@ -155,6 +155,7 @@ module icn_switch #(
   wire [            NL-1:0] port_ptx_last;
   wire [            NL-1:0] port_ptx_fcs_gen;
   wire [         NL*11-1:0] port_ptx_len;
+  wire [            NL-1:0] port_tx_pending;
 
   // Port state
   wire [            NP-1:0] port_down;
@@ -445,6 +446,7 @@ module icn_switch #(
             .tx_first             (port_tx_first[p]),
             .tx_last              (port_tx_last[p]),
             .tx_fcs_gen           (port_tx_fcs_gen[p]),
+            .tx_pending           (port_tx_pending[p]),
             .ptx_valid            (port_ptx_valid[p]),
             .ptx_ready            (port_ptx_ready[p]),
             .ptx_data             (port_ptx_data[8*p+:8]),
@@ -595,6 +597,7 @@ module icn_switch #(
             .tx_first             (port_tx_first[TP]),
             .tx_last              (port_tx_last[TP]),
             .tx_fcs_gen           (port_tx_fcs_gen[TP]),
+            .tx_pending           (port_tx_pending[TP]),
             .ptx_valid            (port_ptx_valid[TP]),
             .ptx_ready            (port_ptx_ready[TP]),
             .ptx_data             (port_ptx_data[8*TP+:8]),
@@ -937,12 +940,13 @@ module icn_switch #(
 
         if (IS_LINE) begin : g_pre
           localparam C = PB + p;
-          // reader activity and the ingress port are for the host port only
+          // preemptable reader activity and the ingress port are for the host port only
           /* verilator lint_off UNUSEDSIGNAL */
           wire       pre_busy;
           wire [3:0] pre_tx_inport;
-          wire       unused_busy = exp_busy;
           /* verilator lint_on UNUSEDSIGNAL */
+
+          assign port_tx_pending[p] = exp_sel_valid || exp_busy;
 
           icn_bqm_writer #(
               .PORT(p)
@@ -1107,6 +1111,7 @@ module icn_switch #(
           assign wr_head_valid[C]        = 1'b0;
           assign wr_head_cell[11*C+:11]  = 11'd0;
           assign port_ptx_head[11*p+:11] = 11'd0;
+          assign port_tx_pending[p]      = 1'b0;
           assign ev_valid[C]             = 1'b0;
           assign ev_head[11*C+:11]       = 11'd0;
           assign ev_tail[11*C+:11]       = 11'd0;

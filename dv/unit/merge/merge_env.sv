@@ -95,6 +95,7 @@ module merge_env #(
   logic          tx_first = 1'b0;
   logic          tx_last = 1'b0;
   logic          tx_fcs_gen = 1'b0;
+  logic          tx_pending = 1'b0;
 
   logic          ptx_valid = 1'b0;
   wire           ptx_ready;
@@ -149,6 +150,9 @@ module merge_env #(
   wire           mon_p_valid;
   wire           mon_wr_en;
   wire  [ W+1:0] mon_wr_data;
+  wire           mon_start;
+  wire  [   7:0] mon_smd;
+  wire           mon_start_e;
 
   if (SPUR) begin : g_spur
     /* verilator lint_off PINCONNECTEMPTY */
@@ -179,6 +183,7 @@ module merge_env #(
         .tx_first             (tx_first),
         .tx_last              (tx_last),
         .tx_fcs_gen           (tx_fcs_gen),
+        .tx_pending           (tx_pending),
         .ptx_valid            (ptx_valid),
         .ptx_ready            (ptx_ready),
         .ptx_data             (ptx_data),
@@ -234,6 +239,9 @@ module merge_env #(
     assign mon_p_valid = dut.u_merge.p_valid;
     assign mon_wr_en   = dut.txf_wr_en;
     assign mon_wr_data = dut.txf_wr_data;
+    assign mon_start   = dut.u_merge.pkt_valid && dut.u_merge.pkt_ready;
+    assign mon_smd     = dut.u_merge.pkt_smd;
+    assign mon_start_e = dut.u_merge.u_tx.sel_e;
   end else begin : g_trunk
     /* verilator lint_off PINCONNECTEMPTY */
     icn_trunk_port #(
@@ -264,6 +272,7 @@ module merge_env #(
         .tx_first             (tx_first),
         .tx_last              (tx_last),
         .tx_fcs_gen           (tx_fcs_gen),
+        .tx_pending           (tx_pending),
         .ptx_valid            (ptx_valid),
         .ptx_ready            (ptx_ready),
         .ptx_data             (ptx_data),
@@ -312,6 +321,9 @@ module merge_env #(
     assign mon_p_valid = dut.u_merge.p_valid;
     assign mon_wr_en   = dut.txf_wr_en;
     assign mon_wr_data = dut.txf_wr_data;
+    assign mon_start   = dut.u_merge.pkt_valid && dut.u_merge.pkt_ready;
+    assign mon_smd     = dut.u_merge.pkt_smd;
+    assign mon_start_e = dut.u_merge.u_tx.sel_e;
   end
 
   // The millisecond tick is sped up to TICK_NS so that verification runs in simulation time
@@ -460,7 +472,10 @@ module merge_env #(
         if (tx_ready) break;
         wait (tx_ready);
       end
-      if (i == 0) e_accept.push_back($realtime);
+      if (i == 0) begin
+        e_accept.push_back($realtime);
+        tx_pending <= 1'b0;
+      end
     end
     tx_valid <= 1'b0;
     tx_first <= 1'b0;
@@ -497,16 +512,41 @@ module merge_env #(
   bytes_t p_expect[$];
 
   // A reader waits for its open status at a clock edge, as the scheduler does. Waits sleep on
-  // the signal between edges to keep the simulation fast.
-  task automatic e_send(bytes_t d, bit fcs_gen);
+  // the signal between edges to keep the simulation fast. Like the scheduler and the express
+  // reader, the model raises tx_pending from its offer until the first byte is taken, and
+  // latency is the reader's start-up in core cycles.
+  realtime e_ready_t[$];
+
+  task automatic e_send(bytes_t d, bit fcs_gen, int latency = 0);
+    e_ready_t.push_back($realtime);
     forever begin
       @(posedge clk_core);
       if (sts_tx_open) break;
       wait (sts_tx_open);
     end
+    tx_pending <= 1'b1;
     e_expect.push_back(wire_frame(d, fcs_gen));
+    if (latency > 0) core_cycles(latency);
     e_drive(d, fcs_gen);
   endtask
+
+  // Express before preemptable. An express frame that has waited at its reader for more than a
+  // few cycles goes before any new preemptable mPacket, so its wait for the wire is never a
+  // whole continuation longer than the frame ahead of it. The few cycles cover the offer's way
+  // through tx_pending when the path was open already.
+  localparam realtime EXPRESS_SEEN_NS = 4 * 2.5;
+
+  always @(posedge clk_core) begin
+    if (mon_start && mon_start_e) begin
+      if (e_ready_t.size() != 0) void'(e_ready_t.pop_front());
+    end else if (mon_start && (mon_smd inside {SMD_S[0], SMD_S[1], SMD_S[2], SMD_S[3],
+                                               SMD_C[0], SMD_C[1], SMD_C[2], SMD_C[3]})) begin
+      if (e_ready_t.size() != 0 && e_ready_t[0] <= $realtime - EXPRESS_SEEN_NS) begin
+        fail($sformatf("mPacket %02x started while an express frame waited since %0t", mon_smd,
+                       e_ready_t[0]));
+      end
+    end
+  end
 
   task automatic p_send(bytes_t d, bit fcs_gen, int stall_at = -1, real stall_ns = 0.0);
     bytes_t w = wire_frame(d, fcs_gen);
@@ -686,6 +726,7 @@ module merge_env #(
   int      sb_bursts = 0;
   bit      sb_skip = 1'b0;
   bit      sb_wait_check = 1'b0;
+  byte unsigned sb_smd_log[$];
 
   // the bound of the specification plus the transmit FIFO crossing
   localparam real CROSSING_BYTES = SPUR ? 6.0 : 12.0;
@@ -775,6 +816,7 @@ module merge_env #(
       while (pre < b.data.size() && b.data[pre] == 8'h55) pre++;
       if (pre >= b.data.size()) fail("burst of preamble only");
       smd = b.data[pre];
+      sb_smd_log.push_back(smd);
 
       // mPackets cut by the port going down are only followed for their frame count
       if (sb_skip) begin
@@ -1155,7 +1197,7 @@ module merge_env #(
           bit g;
           random_frame(64, ($urandom_range(0, 7) == 0) ? 600 : 128, d, g);
           #($urandom_range(0, 200 + 64 * add_frag) * BYTE_NS + $urandom_range(0, 400) * 2.5);
-          e_send(d, g);
+          e_send(d, g, $urandom_range(0, 40));
         end
       end
     join
@@ -1236,6 +1278,56 @@ module merge_env #(
                    sb_add_frag, sb_wait_max, sb_wait_max / BYTE_NS, 143 + 64 * sb_add_frag));
     if (sb_wait_max / BYTE_NS < 141 + 64 * sb_add_frag)
       fail("the directed case did not meet the longest wait");
+  endtask
+
+  // Two express frames in a row. The second is offered only once the first has left, and its
+  // reader takes 30 cycles to bring the first byte. It must still go ahead of the unsplittable
+  // continuation that is ready at once, and ahead of a new preemptable frame whose reader
+  // waits for the path, so it never waits for a continuation on top of the first express frame.
+  task automatic express_queue();
+    int rest = 64 * sb_add_frag + 123;
+    bytes_t d = with_fcs(random_bytes(frag_min() + rest - 4));
+    int first;
+    byte unsigned seen[$];
+    byte unsigned want[$];
+
+    wait_quiet();
+    sb_wait_check = 1'b1;
+    first = sb_smd_log.size();
+    fork
+      p_send(d, 1'b0);
+      begin
+        trig_hit = 1'b0;
+        trig_bytes = 10;
+        wait (trig_hit);
+        e_send(with_fcs(random_bytes(60)), 1'b0, 30);
+        e_send(with_fcs(random_bytes(60)), 1'b0, 30);
+      end
+    join
+    wait_quiet();
+    seen = sb_smd_log[first:$];
+    want = {SMD_S[(sb_next_fcnt + 3) % 4], SMD_E, SMD_E, SMD_C[sb_fcnt]};
+    if (seen != want)
+      fail($sformatf("two express frames and a continuation went out as %p", seen));
+
+    first = sb_smd_log.size();
+    fork
+      e_send(with_fcs(random_bytes(60)), 1'b0, 30);
+      begin
+        @(posedge sts_tx_active);
+        fork
+          e_send(with_fcs(random_bytes(60)), 1'b0, 30);
+          p_send(with_fcs(random_bytes(200)), 1'b0);
+        join
+      end
+    join
+    wait_quiet();
+    sb_wait_check = 1'b0;
+    seen = sb_smd_log[first:$];
+    want = {SMD_E, SMD_E, SMD_S[(sb_next_fcnt + 3) % 4]};
+    if (seen != want)
+      fail($sformatf("two express frames and a new preemptable frame went out as %p", seen));
+    note("express frames in a row go ahead of a continuation and of a new preemptable frame");
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -1463,7 +1555,11 @@ module merge_env #(
         trig_hit = 1'b0;
         trig_bytes = 10;
         wait (trig_hit);
-        for (int i = 0; i < 5; i++) e_send(with_fcs(random_bytes(60)), 1'b0);
+        // each express frame comes while a continuation is on the line, so it cuts that one
+        for (int i = 0; i < 5; i++) begin
+          if (i != 0) @(posedge sts_tx_pre);
+          e_send(with_fcs(random_bytes(60)), 1'b0);
+        end
       end
     join
     wait_quiet();
@@ -1598,6 +1694,7 @@ module merge_env #(
     random_phase(0, 4, 0, 1'b0, "settle");
     corner_points();
     worst_wait();
+    express_queue();
     for (int a = 0; a < 4; a++)
       note($sformatf("worst express wait at addFragSize %0d over all cases: %0.1f ns, %0.1f byte times",
                      a, sb_wait_by_size[a], sb_wait_by_size[a] / BYTE_NS));

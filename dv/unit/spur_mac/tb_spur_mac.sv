@@ -177,6 +177,7 @@ module tb_spur_mac;
       .tx_first        (tx_first),
       .tx_last         (tx_last),
       .tx_fcs_gen      (tx_fcs_gen),
+      .tx_pending      (1'b0),
       .ptx_valid       (ptx_valid),
       .ptx_ready       (ptx_ready),
       .ptx_data        (ptx_data),
