@@ -166,7 +166,10 @@ Test                 What it checks
                      ``addFragSize`` 0 to 3, verify success, failure and late responds, the
                      requests on the minimum-fragment nibble and on the last byte, jabber in a
                      fragment, underruns, transmit disable with a frame open, the worst express
-                     wait for the wire
+                     wait for the wire, and two express frames in a row, whose reader needs 30
+                     cycles to start, ahead of a continuation and of a new preemptable frame.
+                     No preemptable mPacket may start while an express frame has waited more
+                     than 4 cycles at its reader
 ``unit-spur_mac``    the spur port with the merge sublayer disabled: codec, FCS, guards, resets
 ``unit-trunk_mac``   the trunk port with the merge sublayer disabled: codec, FCS, resets
 ``unit-bqm``         29 clients, arbiter bounds under a storm, allocator, queues, reference counts,
