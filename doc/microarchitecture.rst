@@ -904,7 +904,10 @@ entry, which a bound assertion checks. When that entry completes an SFD or SMD-S
 latched with the kind (express or start fragment). On transmit, ``icn_ts_tx_capture`` parses the
 codec's writes into the FIFO, assembling bytes lane by lane, notes ``wr_ptr`` of the entry that
 completes an SFD or SMD-S, and latches the time bus when ``wr_vis_ptr`` passes it. SMD-C, SMD-V
-and SMD-R are parsed but not stamped.
+and SMD-R are parsed but not stamped. The transmit kind comes from the MAC that started the
+mPacket (``tx_pmac`` of the merge sublayer), not from the delimiter byte. A frame that is already
+in the pMAC's intake when preemption stops being active goes out with an SFD, and it must still
+pair with the lookup of the preemptable path, so it is stamped as a start fragment.
 
 The pointer moves one line clock after the receive timestamp point (the input register, then
 the FIFO write) and one line clock before the transmit one (the pop, then the PHY's sampling

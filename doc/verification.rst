@@ -174,7 +174,8 @@ Test                 What it checks
 ``unit-ts``          timestamps on 8 spur and 3 trunk lanes with random line clock phase, up to
                      100 ppm offset and random PHY latencies, each within one core cycle of the
                      modeled SFD edge; the receive store, transmit tracking and FIFO, with
-                     frames taken while the other path's delimiter is pending
+                     frames taken while the other path's delimiter is pending; pMAC frames
+                     sent with an SFD
 ``unit-stream_id``   8,809 lookups against a table model with entries rewritten under lookups
 ``unit-frer``        about 343,000 frames against a model of the vector recovery algorithm: wrap
                      with out-of-order duplicates, the tick meeting a frame of its function at 16
@@ -839,12 +840,12 @@ failing it.
   later than the model expects while an express frame waited (from byte 60 of a 743-byte
   fragment in the first), which is a matter for the merge sublayer. In the fifth, at 2.31 ms, a
   class 0 frame went ahead of a waiting class 1 frame, which is not yet explained.
-* Found by reading the RTL and not run: a frame that is already in the pMAC's intake when
-  preemption stops being active is sent with an SFD, so its transmit timestamp is of the express
-  kind while the tracker looked the frame up on the preemptable path. A requested frame then
-  adds no entry, or its timestamp goes to an express frame taken meanwhile (the bound check
-  flags the second case). A fix would have the transmit capture take the kind from the path of
-  the mPacket the merge sublayer started, rather than from the delimiter byte.
+* A frame that is already in the pMAC's intake when preemption stops being active is sent with
+  an SFD. Its transmit timestamp used to be of the express kind while the tracker looked the frame
+  up on the preemptable path, so a requested frame added no entry or gave its timestamp to an
+  express frame taken meanwhile. The transmit capture now takes the kind from the MAC that
+  started the mPacket. ``unit-ts`` sends such frames on every lane and fails with the old rule
+  (2,935 kind errors). No top-level test stops preemption under timestamped traffic.
 * ``top-timestamps`` (seed 1) prints ``timestamp_worst_cycles`` 0.668 and TEST PASSED, but its
   egress check fails. The test first filled the PTP header, version byte included, with random
   bytes, so tshark could not read the message type of nine frames. It now writes a version 2

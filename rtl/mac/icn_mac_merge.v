@@ -79,6 +79,7 @@ module icn_mac_merge #(
     output wire       ptx_open,
     output wire       tx_active,
     output wire       tx_pre,
+    output wire       tx_pmac,
     output wire [2:0] mm_status,
     output wire       mm_active,
     output wire       mm_verifying,
@@ -175,6 +176,7 @@ module icn_mac_merge #(
   wire        p_draining;
   wire        p_open;
   wire        cur_pre;
+  wire        cur_pmac;
   wire        vr_waiting;
   /* verilator lint_off UNUSEDSIGNAL */
   // fragment decisions, seen by the bound checker
@@ -218,6 +220,7 @@ module icn_mac_merge #(
       .p_draining     (p_draining),
       .p_open         (p_open),
       .cur_pre        (cur_pre),
+      .cur_pmac       (cur_pmac),
       .vr_waiting     (vr_waiting),
       .ev_frame       (ev_tx_frame),
       .ev_octets      (ev_tx_octets),
@@ -272,6 +275,7 @@ module icn_mac_merge #(
 
   assign tx_active = tx_busy;
   assign tx_pre    = tx_busy && cur_pre;
+  assign tx_pmac   = cur_pmac;
   assign mm_hold   = mm_hold_q;
 
   // ---------------------------------------------------------------------------------------

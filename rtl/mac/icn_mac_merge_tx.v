@@ -53,6 +53,7 @@ module icn_mac_merge_tx (
     output wire p_draining,
     output wire p_open,
     output wire cur_pre,
+    output wire cur_pmac,
     output wire vr_waiting,
 
     // events
@@ -418,6 +419,7 @@ module icn_mac_merge_tx (
   assign p_draining = mtx_drain_p_q;
   assign p_open     = mtx_p_touched;
   assign cur_pre    = (mtx_kind_q == KIND_P) && !mtx_p_express_q;
+  assign cur_pmac   = (mtx_kind_q == KIND_P);
   assign vr_waiting = (respond_req || verify_req) && sel_vr_ok;
 
 endmodule

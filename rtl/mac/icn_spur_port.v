@@ -422,6 +422,8 @@ module icn_spur_port #(
   wire        ev_smd_error;
   wire        ev_frag_disabled;
 
+  wire        tx_pmac;
+
   icn_mac_merge #(
       .DATA_W   (LANE_W),
       .PTR_W    (PTR_W),
@@ -480,6 +482,7 @@ module icn_spur_port #(
       .ptx_open             (mm_ptx_open),
       .tx_active            (sts_tx_active),
       .tx_pre               (sts_tx_pre),
+      .tx_pmac              (tx_pmac),
       .mm_status            (sts_mm_status),
       .mm_active            (sts_mm_active),
       .mm_verifying         (sts_mm_verifying),
@@ -572,6 +575,7 @@ module icn_spur_port #(
       .tx_fifo_in_reset (txf_wr_in_reset),
       .tx_fifo_vis_valid(txf_wr_vis_valid),
       .tx_fifo_vis_ptr  (txf_wr_vis_ptr),
+      .tx_fifo_pmac     (tx_pmac),
       .rx_ts_cap        (ts_rx_cap),
       .rx_ts_cap_kind   (ts_rx_cap_kind),
       .rx_ts_valid      (ts_rx_valid),

@@ -39,6 +39,7 @@ module icn_ts_port #(
     input wire              tx_fifo_in_reset,
     input wire              tx_fifo_vis_valid,
     input wire [   PTR_W:0] tx_fifo_vis_ptr,
+    input wire              tx_fifo_pmac,
 
     // receive timestamps
     output wire        rx_ts_cap,
@@ -150,6 +151,7 @@ module icn_ts_port #(
       .fifo_in_reset (tx_fifo_in_reset),
       .fifo_vis_valid(tx_fifo_vis_valid),
       .fifo_vis_ptr  (tx_fifo_vis_ptr),
+      .fifo_pmac     (tx_fifo_pmac),
       .time_sec      (ptp_time_sec),
       .time_ns       (ptp_time_ns),
       .time_frac     (ptp_time_frac),

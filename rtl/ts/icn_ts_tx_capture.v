@@ -1,7 +1,8 @@
 // Transmit timestamp capture. We parse the entries the codec writes into the transmit FIFO,
 // assembling bytes lane by lane, and note the FIFO pointer of the entry that completes an SFD
 // or SMD-S. When the write half reports that the line half has popped that entry, we latch the
-// time bus. A FIFO reset drops a delimiter that is still waiting.
+// time bus. A FIFO reset drops a delimiter that is still waiting. The kind of the timestamp
+// follows the MAC the mPacket came from, not the delimiter byte.
 
 module icn_ts_tx_capture #(
     parameter LANE_W = 4,
@@ -17,6 +18,9 @@ module icn_ts_tx_capture #(
     input wire              fifo_in_reset,
     input wire              fifo_vis_valid,
     input wire [   PTR_W:0] fifo_vis_ptr,
+
+    // the mPacket being written comes from the pMAC
+    input wire fifo_pmac,
 
     // time bus
     input wire [47:0] time_sec,
@@ -117,7 +121,9 @@ module icn_ts_tx_capture #(
       wait_valid_q <= 1'b0;
     end else if (txd_smd && (txd_express || txd_start)) begin
       wait_valid_q <= 1'b1;
-      wait_kind_q  <= txd_start ? ICN_TS_KIND_START : ICN_TS_KIND_EXPRESS;
+      // A pMAC frame sent with an SFD after preemption stopped still belongs to the
+      // preemptable path's lookup, so it takes the start kind.
+      wait_kind_q  <= (txd_start || fifo_pmac) ? ICN_TS_KIND_START : ICN_TS_KIND_EXPRESS;
       wait_ptr_q   <= fifo_wr_ptr + PTR_ONE;
     end else if (wait_popped) begin
       wait_valid_q <= 1'b0;

@@ -326,15 +326,21 @@ module ts_lane #(
   typedef logic [ENT_W-1:0] ent_t;
 
   ent_t tx_ents[$];
+  bit   tx_pmacs[$];
+  bit   tx_kinds[$];
   int   tx_frames;
+  bit   tx_pmac_now;
 
   task automatic put_tx_byte(logic [7:0] value, logic en, logic er);
-    for (int lane = 0; lane < LANES; lane++)
+    for (int lane = 0; lane < LANES; lane++) begin
       tx_ents.push_back({er, en, value[lane*LANE_W+:LANE_W]});
+      tx_pmacs.push_back(tx_pmac_now);
+    end
   endtask
 
   // One mPacket as the codec would write it: preamble, delimiter, data, gap. Some are cut
-  // with tx_er in the preamble and never send a delimiter.
+  // with tx_er in the preamble and never send a delimiter. Some SFD frames come from the pMAC,
+  // as after preemption stops, and must still get the start kind.
   task automatic build_tx_burst();
     int pick;
     logic [7:0] smd;
@@ -346,6 +352,7 @@ module ts_lane #(
     else if (pick < 85) smd = SMD_C[rnd(4)];
     else if (pick < 90) smd = SMD_V;
     else smd = SMD_R;
+    tx_pmac_now = (smd == SMD_E) ? (rnd(4) == 0) : (pick >= 45 && pick < 85);
     pre = (smd == SMD_C[0] || smd == SMD_C[1] || smd == SMD_C[2] || smd == SMD_C[3]) ? 6 : 7;
     cut_at = (rnd(20) == 0) ? int'(rnd(pre)) : -1;
     for (int i = 0; i < pre; i++) begin
@@ -357,6 +364,7 @@ module ts_lane #(
     end
     if (cut_at < 0) begin
       put_tx_byte(smd, 1'b1, 1'b0);
+      if (smd == SMD_E || (pick >= 45 && pick < 75)) tx_kinds.push_back(tx_pmac_now);
       for (int i = 0; i < 8 + int'(rnd(30)); i++) put_tx_byte(8'(rnd(256)), 1'b1, 1'b0);
     end
     for (int i = 0; i < 12 + int'(rnd(8)); i++) put_tx_byte(8'd0, 1'b0, 1'b0);
@@ -376,6 +384,7 @@ module ts_lane #(
   wire             txf_rd_in_reset;
   logic            txf_wr_en;
   logic [ENT_W-1:0] txf_wr_data;
+  logic            txf_pmac;
   logic            tx_room_q;
 
   always @(posedge clk_core or negedge rst_core_n) begin
@@ -387,16 +396,21 @@ module ts_lane #(
   initial begin
     txf_wr_en   = 1'b0;
     txf_wr_data = '0;
+    txf_pmac    = 1'b0;
   end
 
   always @(negedge clk_core) begin
     if (tx_ents.size() == 0 && run && init_done) build_tx_burst();
     txf_wr_en   <= tx_room_q && init_done && (tx_ents.size() != 0) && !txf_wr_in_reset;
     txf_wr_data <= (tx_ents.size() != 0) ? tx_ents[0] : '0;
+    if (tx_pmacs.size() != 0) txf_pmac <= tx_pmacs[0];
   end
 
   always @(posedge clk_core) begin
-    if (txf_wr_en) void'(tx_ents.pop_front());
+    if (txf_wr_en) begin
+      void'(tx_ents.pop_front());
+      void'(tx_pmacs.pop_front());
+    end
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -483,9 +497,11 @@ module ts_lane #(
       end
       if (whole && !tx_found && value != 8'h55) begin
         tx_found = 1'b1;
-        if (value == SMD_E) tx_expect.push_back('{longint'($time), MARK_EXPRESS});
-        else if (value == SMD_S[0] || value == SMD_S[1] || value == SMD_S[2] || value == SMD_S[3])
-          tx_expect.push_back('{longint'($time), MARK_START});
+        if (value == SMD_E || value == SMD_S[0] || value == SMD_S[1] || value == SMD_S[2] ||
+            value == SMD_S[3]) begin
+          if (tx_kinds.size() == 0) fail("transmit delimiter that no burst sent");
+          else tx_expect.push_back('{longint'($time), tx_kinds.pop_front() ? MARK_START : MARK_EXPRESS});
+        end
       end
     end
   end
@@ -529,6 +545,7 @@ module ts_lane #(
       .tx_fifo_in_reset (txf_wr_in_reset),
       .tx_fifo_vis_valid(txf_wr_vis_valid),
       .tx_fifo_vis_ptr  (txf_wr_vis_ptr),
+      .tx_fifo_pmac     (txf_pmac),
       .rx_ts_cap        (rx_ts_cap),
       .rx_ts_cap_kind   (rx_ts_cap_kind),
       .rx_ts_valid      (rx_ts_valid),
