@@ -265,6 +265,14 @@ time cuts a few nanoseconds after it starts. An
 event that falls due while an accepted change is being taken in waits for it, up to 8 core
 cycles.
 
+The engine finds the events ahead by walking the list, one event every 8 core cycles. The timing
+rules of this section and the fit check below hold while the time bus advances by at most 5 ns a
+core cycle (``TIME_INCR_NS`` and ``TIME_INCR_FRAC``), because every entry of 40 ns or more then
+lasts at least as long as the walk takes. At the nominal 2.5 ns a 40 ns entry lasts 16 cycles.
+With a faster time bus, a run of entries that each last less than 8 core cycles can use up the
+events found ahead. Events then take effect late, and the fit check takes the last event found as
+the close, so frames wait longer than the fit check below requires but never run past a close.
+
 List changes
 ~~~~~~~~~~~~
 

@@ -739,12 +739,13 @@ failing it.
 * The fit check looks at the next four gate events only, so a class that stays open across more
   than four short entries is held back more than it needs to be.
 * The gate window runs dry when five or more entries in a row are each shorter than the
-  walker's step of about eight cycles, which needs a PTP step well above the nominal 2.5 ns (for
-  example entries of 50 ns at 25 ns a cycle). While it holds fewer than four events, the fit check
-  holds back frames that the specification lets start. A probe with open gates in bursts of 200
-  to 300 ns entries at 100 ns a cycle showed this, and the ``unit-gate`` case for mutant M36 keeps
-  every gate closed during its bursts to avoid it. Whether the gate events themselves stay on time
-  in longer bursts has not been checked.
+  walker's step of 8 cycles, which needs a time bus faster than 5 ns a cycle (for example entries
+  of 50 ns at 25 ns a cycle). The fit check then holds back frames until the walker catches up.
+  The interface specification ("Gate control lists") limits the gate timing rules to 5 ns a
+  cycle, so this is the specified behaviour. A probe with open gates in bursts of 200
+  to 300 ns entries at 100 ns a cycle showed it, and the ``unit-gate`` case for mutant M36 keeps
+  every gate closed during its bursts to avoid it. No test runs 40 ns entries at 5 ns a cycle,
+  the edge of the rule.
 * Two scheduler paths are doubtful at 400 MHz on ASAP7, by a count of about 22 to 26 gate
   levels, and have not been timed by synthesis: the countdown of each gate window slot (a 34-bit
   subtract ahead of the shift, swap and append muxes), and a shaper's credit step (a 21-bit add
