@@ -974,6 +974,35 @@ module tb_gate;
     q_nonempty[TRUNK][CBS_CLASS] = 1'b0;
     repeat (4) @(negedge clk);
     check_credit("emptied with positive credit", 1);
+
+    // The last frame is taken with positive credit and dequeued before its preamble, so the
+    // credit drops to 0 at the dequeue and the frame's send starts from 0.
+    q_nonempty[TRUNK][CBS_CLASS] = 1'b1;
+    wait_ns(3_000);
+    if (cbs_credit < (100 << 20)) fail("credit did not climb before the last frame was taken");
+    take_class[TRUNK].delete();
+    q_head_valid[TRUNK][CBS_CLASS] = 1'b1;
+    tx_open[TRUNK] = 1'b1;
+    reader_on[TRUNK] = 1'b1;
+    while (take_class[TRUNK].size() == 0) @(negedge clk);
+    reader_on[TRUNK] = 1'b0;
+    tx_open[TRUNK] = 1'b0;
+    check_credit("last frame taken", 1);
+    if (cbs_credit <= 0) fail("credit not positive when the last frame was taken");
+    repeat (4) @(negedge clk);
+    q_nonempty[TRUNK][CBS_CLASS] = 1'b0;
+    q_head_valid[TRUNK][CBS_CLASS] = 1'b0;
+    repeat (40) @(negedge clk);
+    check_credit("last frame dequeued before its preamble", 0);
+    if (cbs_credit != 0) fail("model credit not 0 between the dequeue and the preamble");
+    tx_active[TRUNK] = 1'b1;
+    wait_ns(1_000);
+    tx_active[TRUNK] = 1'b0;
+    check_credit("sent from 0 after the dequeue", 1);
+    if (cbs_credit >= 0) fail("credit not below 0 after the last frame was sent");
+    wait_ns(20_000);
+    check_credit("back at 0 with the queue empty", 1);
+
     wr(port_of(TRUNK), 'h58, 32'd0);
     cbs_on = 1'b0;
     check_credit("disabled", 0);
