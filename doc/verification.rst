@@ -822,7 +822,11 @@ failing it.
   reads that differ from the model, and one frame 5.05 us after the model's latest start. The
   credit between a frame's choice and its first preamble byte is now settled in the
   specification (the queue resets positive credit when the reader dequeues the frame), and the
-  model does not yet follow it.
+  model does not yet follow it. The switch follows it: its shaper takes the queue state from the
+  buffer manager, which drops it at the dequeue, and a ``unit-gate`` step takes a queue's last
+  frame with positive credit, dequeues it 40 cycles before its preamble and checks the credit
+  at 0 until the preamble and below 0 after the frame. Part of the credit difference is the
+  shaper window of the switch, short by about a line clock per frame (see below).
 * The specification does not yet say what the shaper's credit does between a frame's choice and
   its first preamble byte, whether hold falls when a SetAndHoldMAC entry follows a release by
   less than the hold lead, or how late events after a short entry may be. The model counts a
@@ -837,16 +841,36 @@ failing it.
   check fails and the new one passes. A variant run by hand, which takes the second frame on the
   path of the pending delimiter, fails the new check. Rerun on a fresh ``tb_top``, ``top-gates``
   (seed 1) ran to its end at 4.48 ms with no bound check failing, and still fails on five
-  disagreements with the model, all on trunk 12. In four of them a preemptable fragment was cut
-  later than the model expects while an express frame waited (from byte 60 of a 743-byte
-  fragment in the first), which is a matter for the merge sublayer. In the fifth, at 2.31 ms, a
-  class 0 frame went ahead of a waiting class 1 frame, which is not yet explained.
+  disagreements with the model, all on trunk 12. Each of them is a fault of the model. At
+  2.31 ms a class 0 frame went ahead of a class 1 frame that would have fitted, but that frame
+  was fourth in its queue, and the head (270 bytes) no longer fitted before its gate closed. The
+  model's order check tests the waiting frame's own length. In the first late cut the express
+  frame's class fitted only in the first 96 ns of each cycle, and the line was busy then, so
+  the frame was not waiting while the fragment was sent. The model took that earlier window as
+  the start of the wait. In the other three the switch cut the fragment 15 data bytes after the
+  express class's gate opened, which is the time its first byte takes to reach the merge
+  sublayer, and the model allowed one byte. The interface specification now bounds that time
+  by the start allowance ("Frame preemption", "Transmit"). The model has not yet been changed,
+  so the test still fails.
 * A frame that is already in the pMAC's intake when preemption stops being active is sent with
   an SFD. Its transmit timestamp used to be of the express kind while the tracker looked the frame
   up on the preemptable path, so a requested frame added no entry or gave its timestamp to an
   express frame taken meanwhile. The transmit capture now takes the kind from the MAC that
   started the mPacket. ``unit-ts`` sends such frames on every lane and fails with the old rule
   (2,935 kind errors). No top-level test stops preemption under timestamped traffic.
+* The shapers and the overrun count take a frame's time on the wire from the codec's sending
+  state on the write side of the transmit FIFO. The line lags the writes by the entries in the
+  FIFO, and that lag is shorter at a frame's start than at its end, so the shaper's window is
+  short by about one line clock per frame in a backlog on a trunk (the case of ``top-cbs``
+  found 7.5 to 10 ns), and by up to four line clocks after an idle line (32 ns on a trunk,
+  1.6 us on a spur). The rates measured by ``top-cbs`` stay within 0.2 %. A fix would follow the
+  FIFO pops that the write half sees, with the enable and pMAC bits kept per entry.
+* A pMAC frame sent with an SFD after preemption stops shows as an express transmission to the
+  scheduler (``sts_tx_pre`` low), so its time on the wire is charged to the class last taken
+  on the express path, in the shaper and in the overrun count.
+* That an express frame reaches the merge sublayer within the start allowance of its class
+  becoming eligible is checked only by the ``top-gates`` figures (15 to 17 trunk byte times
+  after a gate opens), not by a bound assertion.
 * ``top-timestamps`` (seed 1) prints ``timestamp_worst_cycles`` 0.668 and TEST PASSED, but its
   egress check fails. The test first filled the PTP header, version byte included, with random
   bytes, so tshark could not read the message type of nine frames. It now writes a version 2
