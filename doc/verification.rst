@@ -868,6 +868,15 @@ failing it.
 * A pMAC frame sent with an SFD after preemption stops shows as an express transmission to the
   scheduler (``sts_tx_pre`` low), so its time on the wire is charged to the class last taken
   on the express path, in the shaper and in the overrun count.
+* Found by reading and not run: the express path takes a frame while a preemptable mPacket is
+  on the wire, and the frame then waits for the cut, up to ``143 + 64 * addFragSize`` byte times
+  when the rest of the fragment cannot be split. The fit check allows only the start allowance
+  from the choice to the first preamble byte, so such an express frame can still be on the wire
+  when its gate closes, against the rule of "Transmission overrun" that the fit check prevents
+  overruns. ``TX_OVERRUN`` counts it, and the model counts overruns from the wire, so no test
+  fails on it. Either the express need must add the wait for the cut while a preemptable
+  mPacket is on the wire, or the specification must except this case. A list that asserts hold
+  ahead of the express window avoids it.
 * That an express frame reaches the merge sublayer within the start allowance of its class
   becoming eligible is checked only by the ``top-gates`` figures (15 to 17 trunk byte times
   after a gate opens), not by a bound assertion.
