@@ -873,8 +873,7 @@ failing it.
   when the rest of the fragment cannot be split. The fit check allows only the start allowance
   from the choice to the first preamble byte, so such an express frame can still be on the wire
   when its gate closes, against the rule of "Transmission overrun" that the fit check prevents
-  overruns. ``TX_OVERRUN`` counts it, and the model counts overruns from the wire, so no test
-  fails on it. Either the express need must add the wait for the cut while a preemptable
+  overruns. ``TX_OVERRUN`` counts it, and no test has shown such a case so far. Either the express need must add the wait for the cut while a preemptable
   mPacket is on the wire, or the specification must except this case. A list that asserts hold
   ahead of the express window avoids it.
 * That an express frame reaches the merge sublayer within the start allowance of its class
