@@ -157,9 +157,9 @@ Test                 What it checks
 ``unit-gate``        the gate engine against the bench's own model of the list arithmetic: 64
                      entries of 40 ns after reset, swaps in mid-cycle, every refused change, time
                      steps back and forward, hold lead and hold at swaps, fit check cases with a
-                     frame that never fits, the R-TAG allowance, ``TX_OVERRUN``, shaper credit, a
-                     second boundary, far events that the walker appends behind a burst of short
-                     entries
+                     frame that never fits, the R-TAG allowance, ``TX_OVERRUN``, shaper credit
+                     (with a last frame dequeued before its preamble), a second boundary, far
+                     events that the walker appends behind a burst of short entries
 ``unit-merge``       a spur and a trunk port with a link partner model: every mPacket compared
                      byte for byte with a model of the specification, the cut decision checked at
                      every legal byte boundary, random express, preemptable and hold traffic at
