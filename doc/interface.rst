@@ -265,6 +265,14 @@ time cuts a few nanoseconds after it starts. An
 event that falls due while an accepted change is being taken in waits for it, up to 8 core
 cycles.
 
+The engine finds the events ahead by walking the list, one event every 8 core cycles. The timing
+rules of this section and the fit check below hold while the time bus advances by at most 5 ns a
+core cycle (``TIME_INCR_NS`` and ``TIME_INCR_FRAC``), because every entry of 40 ns or more then
+lasts at least as long as the walk takes. At the nominal 2.5 ns a 40 ns entry lasts 16 cycles.
+With a faster time bus, a run of entries that each last less than 8 core cycles can use up the
+events found ahead. Events then take effect late, and the fit check takes the last event found as
+the close, so frames wait longer than the fit check below requires but never run past a close.
+
 List changes
 ~~~~~~~~~~~~
 
@@ -510,7 +518,10 @@ fragment then ends with its mCRC, the gap follows, the express frames waiting ar
 with its gap, and the frame resumes with an SMD-C mPacket. A continuation can be preempted
 again by the same rule. The preempt decision is taken on every nibble on a spur and every
 byte on a trunk, so an express frame that becomes ready while the fragment's last byte is
-being sent still ends the fragment at that byte.
+being sent still ends the fragment at that byte. An express frame becomes ready when its first
+byte reaches the merge sublayer, which is at most the start allowance ``A`` (see "Fit check and
+hold") after the first core cycle in which its class is eligible under "Scheduled traffic". On a
+trunk, the cut after a gate opens comes about 17 byte times later.
 
 Between mPackets, express frames go first. An express frame whose class meets rules 1 to 4 of
 "Scheduled traffic" before the gap after the previous mPacket ends is sent ahead of a
