@@ -597,7 +597,11 @@ A fragment is refused, and its open frame aborted, in these cases:
    and is counted as ``FCS``. This is not an abort and counts no ``MM_ASS_ERROR``.
 #. A jabber cut-off, a receive timeout, ``rx_er`` or a receive reset in a fragment aborts the open
    frame with that reason (``JABBER``, ``RX_TIMEOUT``, ``RX_ERROR``, ``RX_RESET``). A burst that
-   ends between nibbles ends the frame as ``RUNT``, which is not an abort.
+   ends between nibbles ends the frame as ``RUNT``, which is not an abort. A receive reset is in
+   the fragment while the fragment's end has not yet crossed the receive FIFO, as given under
+   "Resets". For example, on a spur a reset one receive clock cycle after ``rx_dv`` falls at the
+   end of a non-final fragment aborts the frame as ``RX_RESET``, and a reset 2 us after the fall
+   aborts it as ``REASSEMBLY`` under rule 7.
 #. A frame whose final fragment was lost stays open until the next start fragment or a receive
    reset, and is then counted as ``REASSEMBLY``.
 
@@ -984,7 +988,12 @@ being transmitted when ``rst_core_n`` falls is cut short: ``tx_en`` falls within
 clock cycles, without ``tx_er``.
 
 A spur or trunk receive reset takes that port's receive down. A frame being passed to the core
-is discarded as ``RX_RESET``. Nothing arriving during the reset is received or counted. The
+is discarded as ``RX_RESET``. A burst is still being passed until its end has crossed the receive
+FIFO. The end is written into the FIFO on the second rising edge of the receive clock after
+``rx_dv`` falls and reaches the core a few core cycles later. A reset asserted before that edge
+therefore discards the frame as ``RX_RESET``, and a reset asserted four receive clock cycles or
+more after ``rx_dv`` falls (1.6 us on a spur, 32 ns on a trunk) finds the burst ended. Between the
+two, either can happen. Nothing arriving during the reset is received or counted. The
 reset ends 16 receive clock cycles after ``rst_*_rx_n`` rises. A frame whose preamble starts
 earlier may be lost without being counted. After that the receiver waits for ``rx_dv`` low,
 then takes the next frame.
