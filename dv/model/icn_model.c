@@ -318,6 +318,7 @@ typedef struct {
     int enable;
     int dropped_fcount;
     ps_t reset_at;
+    ps_t frag_end;
 } mm_rx;
 
 typedef struct {
@@ -1749,6 +1750,7 @@ int icn_model_init(int num_spur, int num_trunk)
         m.mtx[p].last_fcount = -1;
         m.mrx[p].dropped_fcount = -1;
         m.mrx[p].reset_at = PS_NEVER;
+        m.mrx[p].frag_end = PS_NEVER;
         m.sched[p].list_known = 1;
         tl_reset(&m.rx_lat[p], 0);
         tl_reset(&m.tx_lat[p], 0);
@@ -7538,32 +7540,56 @@ int icn_model_tx_mpacket(int port, int smd, const unsigned char *data, int len, 
 
 /* Receive side */
 
-/* Abort of the open frame: its drop reason at the ingress port and MM_ASS_ERROR */
-static void mm_rx_abort(int p, int reason, int ass_lo, ps_t t)
+/*
+ * Abort of the open frame: its drop reason at the ingress port and MM_ASS_ERROR. When other
+ * differs from reason, the frame is counted under one of the two.
+ */
+static void mm_rx_abort_as(int p, int reason, int other, int ass_lo, ps_t t)
 {
     mm_rx *x = &m.mrx[p];
     int sure = !x->maybe && x->enable == 1;
 
     if (!x->open)
         return;
-    cnt_add(p, DROP_BASE + reason, sure, 1);
+    cnt_add(p, DROP_BASE + reason, sure && other == reason, 1);
+    if (other != reason)
+        cnt_add(p, DROP_BASE + other, 0, 1);
     if (x->enable == 2)
         cnt_add(p, DROP_BASE + RSN_RX_DISABLED, 0, 1);
     cnt_add(p, MIB_MM_ASS_ERROR, sure && ass_lo, 1);
     x->open = 0;
-    note("port %d: reassembly of frame count %d aborted at %lld ps, %s", p, x->fcount, t,
-         reason_name[reason]);
+    note("port %d: reassembly of frame count %d aborted at %lld ps, %s%s%s", p, x->fcount, t,
+         reason_name[reason], other != reason ? " or " : "", other != reason ? reason_name[other] : "");
 }
 
-/* A receive reset met with a frame open: decided by the next burst, or at the report */
+static void mm_rx_abort(int p, int reason, int ass_lo, ps_t t)
+{
+    mm_rx_abort_as(p, reason, reason, ass_lo, t);
+}
+
+/*
+ * A receive reset met with a frame open: decided by the next burst, or at the report. The last
+ * fragment was reported on the edge that sampled rx_dv low. Its end enters the receive FIFO one
+ * receive clock later, so a reset before that still cuts the fragment, and from 3.5 clocks on
+ * the fragment has surely crossed.
+ */
 static void mm_rx_settle_reset(int p, int in_burst)
 {
     mm_rx *x = &m.mrx[p];
+    ps_t clock = p < TRUNK_BASE ? byte_ps(p) / 2 : byte_ps(p);
+    ps_t after;
 
     if (x->reset_at == PS_NEVER)
         return;
-    if (!in_burst)
-        mm_rx_abort(p, RSN_REASSEMBLY, 1, x->reset_at);
+    after = x->frag_end == PS_NEVER ? -1 : x->reset_at - x->frag_end;
+    if (!in_burst) {
+        if (after >= 0 && after < clock)
+            mm_rx_abort(p, RSN_RX_RESET, 1, x->reset_at);
+        else if (after >= 0 && after < 7 * clock / 2)
+            mm_rx_abort_as(p, RSN_RX_RESET, RSN_REASSEMBLY, 1, x->reset_at);
+        else
+            mm_rx_abort(p, RSN_REASSEMBLY, 1, x->reset_at);
+    }
     x->reset_at = PS_NEVER;
 }
 
@@ -7679,6 +7705,7 @@ int icn_model_rx_mpacket(int port, int smd, const unsigned char *data, int len, 
         x->t_hdr = t_end_ps;
         x->t_point = ts_point(port, t_start_ps, pre);
         x->dropped_fcount = -1;
+        x->frag_end = PS_NEVER;
         cont = 0;
         body = data;
         n = len;
@@ -7728,6 +7755,7 @@ int icn_model_rx_mpacket(int port, int smd, const unsigned char *data, int len, 
         if (x->len + n - 4 <= (int)sizeof(x->buf))
             memcpy(x->buf + x->len, body, n - 4);
         x->len += n - 4;
+        x->frag_end = t_end_ps;
         return -1;
     }
     if (x->len + n <= (int)sizeof(x->buf))

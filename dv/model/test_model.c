@@ -1050,6 +1050,7 @@ static void test_priority_pick(void)
 #define MM_VERIFY_FAIL 18
 #define TX_OVERRUN     19
 #define REASSEMBLY     7
+#define RX_RESET       8
 #define TX_MAX_SDU     22
 
 static const unsigned char SMD_S[4] = { 0xe6, 0x4c, 0x7f, 0xb3 };
@@ -1478,7 +1479,7 @@ static void test_mm_reassembly(void)
     int n, rule;
 
     n = verify_body(v);
-    for (rule = 0; rule <= 9; rule++) {
+    for (rule = 0; rule <= 12; rule++) {
         start(12, 2);
         vlan(1, (1 << 0) | (1 << 1), 0x7fff, 1);
         wr(PORT_MM_CTRL(0), 0x00030a03);
@@ -1581,6 +1582,31 @@ static void test_mm_reassembly(void)
             rxm(0, SMD_C[2], buf, n, 0);
             CHECK(icn_model_counter(0, DROP(RX_DISABLED), 1) == 0, "start fragment while disabled");
             CHECK(icn_model_counter(0, MM_SMD_ERROR, 0) == 0, "its continuation is not counted");
+            break;
+        case 10:
+        case 11:
+        case 12:
+            /* Receive reset half a clock, 2.5 clocks and 3.5 clocks after the report of the
+               fragment's end, which comes on the edge that samples rx_dv low */
+            n = frag(buf, -1, p, 100, 0);
+            t = rxm(0, SMD_S[0], buf, n, 0);
+            t += rule == 10 ? 200000 : rule == 11 ? 1000000 : 1400000;
+            icn_model_port_event(0, ICN_EV_RX_RESET_ON, t);
+            icn_model_port_event(0, ICN_EV_RX_RESET_OFF, t + US);
+            now = t + 10 * US;
+            CHECK(icn_model_counter(0, MM_ASS_ERROR, 1) == 0, "aborted");
+            if (rule == 10) {
+                CHECK(icn_model_counter(0, DROP(REASSEMBLY), 0) == 0, "fragment still in the port");
+                CHECK(icn_model_counter(0, DROP(RX_RESET), 1) == 0, "cut by the reset");
+            } else if (rule == 11) {
+                CHECK(icn_model_counter(0, DROP(RX_RESET), 0) == 0, "either reason, REASSEMBLY");
+                CHECK(icn_model_counter(0, DROP(REASSEMBLY), 1) == 0, "either reason, REASSEMBLY");
+                CHECK(icn_model_counter(0, DROP(REASSEMBLY), 0) == 0, "either reason, RX_RESET");
+                CHECK(icn_model_counter(0, DROP(RX_RESET), 1) == 0, "either reason, RX_RESET");
+            } else {
+                CHECK(icn_model_counter(0, DROP(RX_RESET), 0) == 0, "fragment has left the port");
+                CHECK(icn_model_counter(0, DROP(REASSEMBLY), 1) == 0, "reset between fragments");
+            }
             break;
         }
         CHECK(icn_model_report("") == (rule == 3 ? 1 : 0), "reassembly case clean");
