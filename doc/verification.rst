@@ -250,6 +250,7 @@ express frame arriving during verify                        ``top-preempt_corner
 jabber cut-off in a preemptable fragment                    ``top-preempt_corners``
 start fragment while a frame is open                        ``top-preempt_errors``
 receive reset between two fragments of a frame              ``top-preempt_resets``
+receive reset before a fragment's end enters the FIFO       ``top-preempt_resets``
 transmit reset while a preemptable frame is open            ``top-preempt_resets``
 gate interval of 40 ns, window shorter than a frame         ``top-gates``
 gate closed by an entry of 40 ns only                       ``top-gate_cases``
@@ -386,9 +387,9 @@ Test                         What it checks
                              the last nibble of a frame, an express frame while the partner holds its respond behind a long
                              frame, a jabber cut-off in a continuation, a verify that fails at ``verifyTime`` 1 ms and
                              ``verifyLimit`` 1 with its counter, interrupt and plain frames after it
-``top-preempt_resets``       spur and trunk receive resets in a fragment and between two fragments, transmit resets in a
-                             fragment and during an express frame between two fragments, each followed by an access, a new
-                             verify and a frame
+``top-preempt_resets``       spur and trunk receive resets in a fragment, between two fragments and one receive clock after a
+                             fragment's end, with the drop reasons read after them, transmit resets in a fragment and during
+                             an express frame between two fragments, each followed by an access, a new verify and a frame
 ``top-gates``                random lists on spurs 0 and 1 and trunks 12 and 13 (1 to 6 entries, intervals of 40 ns, windows
                              shorter than a frame, cycles that cut or stretch the list), changed at random base times, most
                              inside a cycle of the running list, through 3.5 ms of traffic of all eight classes and a second

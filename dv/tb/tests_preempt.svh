@@ -726,21 +726,36 @@
   // ------------------------------------------------------------------------------------------
   // Line resets in the middle of preemptable frames and fragments
 
-  // Receive reset while fragment 1 is on the line, or in the gap after fragment 0, then an access
-  // and a frame right after
-  task rx_reset_case(int port, int dest, bit in_fragment, int index);
+  // Where a receive reset falls: in fragment 1, after fragment 0 before its end enters the
+  // receive FIFO, or in the gap after fragment 0 once the fragment has left the port
+  localparam int RESET_IN_FRAGMENT = 0;
+  localparam int RESET_AT_END = 1;
+  localparam int RESET_BETWEEN = 2;
+
+  // Receive reset on a three-fragment frame, then an access and a frame right after
+  task rx_reset_case(int port, int dest, int place, int index);
     line_item item, after;
     logic [31:0] status;
     bit spur = port < NUM_SPUR;
     item = preempt_item(sink_of(dest), mac_of(port, index), 200, '{60, 130});
-    if (!in_fragment) item.ipg = spur ? 12 : 60;
+
+    // The spur's reset between fragments starts 2 us after rx_dv falls and lasts 1 us, so fragment
+    // 1 waits 20 byte times to start after the reset's 16 recovery clocks
+    if (place != RESET_IN_FRAGMENT) item.ipg = spur ? 20 : 60;
     send_item(port, item);
     wait_rx_start(port);
-    while (rx_dv_of(port)) #20;
-    if (in_fragment) begin
-      wait_rx_start(port);
-      #(spur ? 20000.0 : 200.0);
-    end else #(spur ? 400.0 : 40.0);
+    while (rx_dv_of(port)) #(spur ? 20.0 : 1.0);
+
+    // rx_dv falls on a falling receive clock edge, so RESET_AT_END lands between the edge that
+    // samples it low and the next one, where the end is written into the FIFO
+    case (place)
+      RESET_IN_FRAGMENT: begin
+        wait_rx_start(port);
+        #(spur ? 20000.0 : 200.0);
+      end
+      RESET_AT_END: #(spur ? 400.0 : 7.0);
+      default: #(spur ? 2000.0 : 40.0);
+    endcase
     line_reset_pulse(port, 0, spur ? 1000.0 : 40.0);
     mm_status(port, status);
     if (!status[3]) fail($sformatf("port %0d: PORT_MM_STATUS %08x after a receive reset", port, status));
@@ -749,6 +764,15 @@
     tb_model::expect_frame(dest, after.data);
     send_item(port, after);
     wait_expected(dest, 3000.0);
+  endtask
+
+  // Receive resets of all three places on one port, with the drop reasons of the aborted frames
+  task rx_reset_cases(int port, int dest, int index);
+    rx_reset_case(port, dest, RESET_IN_FRAGMENT, index);
+    rx_reset_case(port, dest, RESET_BETWEEN, index + 10);
+    rx_reset_case(port, dest, RESET_AT_END, index + 14);
+    expect_drop(port, ICN_RSN_RX_RESET, 2);
+    expect_drop(port, ICN_RSN_REASSEMBLY, 1);
   endtask
 
   // Transmit reset in a fragment, or between fragments while an express frame is on the line,
@@ -801,13 +825,9 @@
     mm_wait_active(12);
     mm_wait_active(13);
     fork
+      rx_reset_cases(2, 0, 10);
       begin
-        rx_reset_case(2, 0, 1, 10);
-        rx_reset_case(2, 0, 0, 20);
-      end
-      begin
-        rx_reset_case(12, 1, 1, 30);
-        rx_reset_case(12, 1, 0, 40);
+        rx_reset_cases(12, 1, 30);
         tx_reset_case(13, 12, 1, 1, 50);
         tx_reset_case(13, 12, 1, 0, 60);
       end
