@@ -17,6 +17,14 @@ VFLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-sty
              --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 LINT_WAIVE := rtl/lint.vlt
 
+# C++ compiler cache in the build folder, used when ccache is installed. A mutant copy inherits
+# CCACHE_DIR from the main build, so it recompiles only the files its change touches. Unit
+# testbenches are not grouped into larger files for the same reason.
+export OBJCACHE ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+VFLAGS    += --output-groups 0
+
 .PHONY: all lint elab test unit mutants reg-header model formal clean
 
 all: lint elab test

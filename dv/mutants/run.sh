@@ -47,15 +47,27 @@ run_one() {
   rm -rf "$copy/build"
 }
 
-# one job per row, at most $jobs at once; ROWS="M31 M40" runs only those rows
-ran=()
+# Seconds that the unit's own testbench took to build in this build folder, 0 if it was not built
+build_seconds() {
+  local log=${BUILD:-build}/unit/${1#unit-}/build.log
+  [ -f "$log" ] && sed -n 's/.*Walltime \([0-9]*\).*/\1/p' "$log" | tail -1 | grep . || echo 0
+}
+
+# Rows of the slowest units start first, so that they do not finish last
+order=$out/order.tsv
 while IFS=$'\t' read -r id unit kind file line old new test; do
   case "$id" in id | "#"* | "") continue ;; esac
   if [ -n "${ROWS:-}" ] && [[ " $ROWS " != *" $id "* ]]; then continue; fi
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$(build_seconds "$test")" "$id" "$file" "$line" "$old" "$new" "$test"
+done < dv/mutants/mutants.tsv | sort -t $'\t' -k1,1nr -s > "$order"
+
+# one job per row, at most $jobs at once; ROWS="M31 M40" runs only those rows
+ran=()
+while IFS=$'\t' read -r seconds id file line old new test; do
   ran+=("$out/$id.result")
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   run_one "$id" "$file" "$line" "$old" "$new" "$test" > "$out/$id.result" &
-done < dv/mutants/mutants.tsv
+done < "$order"
 wait
 
 cat "${ran[@]}" | sort > "$out/results.tsv"
