@@ -180,3 +180,25 @@ bind icn_bqm_reader icn_bqm_reader_sva u_sva (
     .link_wait  (rd_link_wait_q),
     .word_room  (rd_word_count != 2'd2)
 );
+
+// Test plan cover points
+module icn_egress_editor_cover (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       frame_done,
+    input logic [2:0] mode
+);
+  c_edit_insert :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_done && mode == 3'd1);
+  c_edit_remove :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_done && mode == 3'd2);
+  c_edit_rewrite :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_done && mode == 3'd3);
+endmodule
+
+bind icn_egress_editor icn_egress_editor_cover u_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .frame_done(ed_frame_done),
+    .mode      (ed_mode_q)
+);

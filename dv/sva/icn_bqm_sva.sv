@@ -477,3 +477,68 @@ bind icn_bqm icn_bqm_sva #(
     .rd_fi_rvalid(rd_fi_rvalid),
     .fe_fi_rvalid(fe_fi_rvalid)
 );
+
+// Test plan cover points
+module icn_bqm_cover (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [     28:0] rel_valid,
+    input logic [29*11-1:0] rel_head,
+    input logic             s1_deq,
+    input logic             s1_flush,
+    input logic [      6:0] s1_queue,
+    input logic             s2_deq,
+    input logic             s2_flush,
+    input logic [      6:0] s2_queue,
+    input logic             s3_deq,
+    input logic             s3_flush,
+    input logic [      6:0] s3_queue,
+    input logic [     28:0] alloc_gnt,
+    input logic [     11:0] fl_free,
+    input logic             splice_valid,
+    input logic             adm_rvalid,
+    input logic [     14:0] adm_nodesc
+);
+  logic double_release;
+  always_comb begin
+    double_release = 1'b0;
+    for (int i = 0; i < 29; i++)
+      for (int j = i + 1; j < 29; j++)
+        if (rel_valid[i] && rel_valid[j] && rel_head[11*i+:11] == rel_head[11*j+:11])
+          double_release = 1'b1;
+  end
+
+  // A plain dequeue and a flush dequeue of one queue in the pipeline together
+  wire race_s2 = s2_queue == s1_queue && ((s1_deq && s2_flush) || (s1_flush && s2_deq && !s2_flush));
+  wire race_s3 = s3_queue == s1_queue && ((s1_deq && s3_flush) || (s1_flush && s3_deq && !s3_flush));
+
+  c_bqm_deq_flush_race :
+  cover property (@(posedge clk) disable iff (!rst_n) race_s2 || race_s3);
+  c_bqm_double_release :
+  cover property (@(posedge clk) disable iff (!rst_n) double_release);
+  c_bqm_last_cell_splice :
+  cover property (@(posedge clk) disable iff (!rst_n) (|alloc_gnt) && fl_free == 12'd1 && splice_valid);
+  c_bqm_no_desc :
+  cover property (@(posedge clk) disable iff (!rst_n) adm_rvalid && (|adm_nodesc));
+endmodule
+
+bind icn_bqm icn_bqm_cover u_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rel_valid   (rel_valid),
+    .rel_head    (rel_head),
+    .s1_deq      (u_qm.s1_deq_q),
+    .s1_flush    (u_qm.s1_flush_q),
+    .s1_queue    (u_qm.s1_queue_q),
+    .s2_deq      (u_qm.s2_deq_q),
+    .s2_flush    (u_qm.s2_flush_q),
+    .s2_queue    (u_qm.s2_queue_q),
+    .s3_deq      (u_qm.s3_deq_q),
+    .s3_flush    (u_qm.s3_flush_q),
+    .s3_queue    (u_qm.s3_queue_q),
+    .alloc_gnt   (alloc_gnt),
+    .fl_free     (u_alloc.fl_free_q),
+    .splice_valid(u_alloc.splice_valid),
+    .adm_rvalid  (adm_rvalid),
+    .adm_nodesc  (adm_nodesc)
+);

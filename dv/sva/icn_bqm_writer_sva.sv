@@ -156,3 +156,29 @@ bind icn_bqm_writer icn_bqm_writer_sva u_sva (
     .slot_free     (ev_slot_free),
     .slot_at_wptr  (wr_slot_valid_q[wr_slot_wptr_q])
 );
+
+// Test plan cover points
+module icn_bqm_writer_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic frame_end,
+    input logic done_hit,
+    input logic starve,
+    input logic in_first
+);
+  c_writer_done_at_end :
+  cover property (@(posedge clk) disable iff (!rst_n) frame_end && done_hit);
+  c_writer_dry_first :
+  cover property (@(posedge clk) disable iff (!rst_n) starve && in_first);
+  c_writer_dry_mid :
+  cover property (@(posedge clk) disable iff (!rst_n) starve && !in_first);
+endmodule
+
+bind icn_bqm_writer icn_bqm_writer_cover u_cover (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .frame_end(wr_frame_end),
+    .done_hit (wr_done_hit),
+    .starve   (wr_starve),
+    .in_first (wr_in_first_q)
+);

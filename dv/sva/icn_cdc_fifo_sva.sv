@@ -250,3 +250,42 @@ bind icn_cdc_fifo icn_cdc_fifo_sva #(
     .rd_vis_valid     (rd_vis_valid),
     .rd_vis_ptr       (rd_vis_ptr)
 );
+
+// Test plan cover points
+module icn_cdc_fifo_cover (
+    input logic wr_clk,
+    input logic wr_rst_n,
+    input logic rd_clk,
+    input logic rd_rst_n
+);
+  // A reset pulse is short when no edge of its own clock fell inside it. Each short pulse
+  // flips a bit that the cover property then sees as a change on the next edge.
+  bit wr_edge_seen, wr_short, wr_short_seen;
+  bit rd_edge_seen, rd_short, rd_short_seen;
+
+  always @(negedge wr_rst_n) wr_edge_seen = 1'b0;
+  always @(posedge wr_rst_n) if (!wr_edge_seen) wr_short = !wr_short;
+  always @(posedge wr_clk) begin
+    if (!wr_rst_n) wr_edge_seen = 1'b1;
+    wr_short_seen <= wr_short;
+  end
+
+  always @(negedge rd_rst_n) rd_edge_seen = 1'b0;
+  always @(posedge rd_rst_n) if (!rd_edge_seen) rd_short = !rd_short;
+  always @(posedge rd_clk) begin
+    if (!rd_rst_n) rd_edge_seen = 1'b1;
+    rd_short_seen <= rd_short;
+  end
+
+  c_cdc_wr_reset_short :
+  cover property (@(posedge wr_clk) wr_short != wr_short_seen);
+  c_cdc_rd_reset_short :
+  cover property (@(posedge rd_clk) rd_short != rd_short_seen);
+endmodule
+
+bind icn_cdc_fifo icn_cdc_fifo_cover u_cover (
+    .wr_clk  (wr_clk),
+    .wr_rst_n(wr_rst_n),
+    .rd_clk  (rd_clk),
+    .rd_rst_n(rd_rst_n)
+);

@@ -131,3 +131,31 @@ bind icn_frer icn_handshake_sva #(
     .ready  (fr_ready),
     .payload({fr_handle, fr_rtag, fr_seq})
 );
+
+// Test plan cover points
+module icn_frer_pipe_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic rogue,
+    input logic below,
+    input logic tick_timeout,
+    input logic latent_error
+);
+  c_frer_rogue_above :
+  cover property (@(posedge clk) disable iff (!rst_n) rogue && !below);
+  c_frer_rogue_below :
+  cover property (@(posedge clk) disable iff (!rst_n) rogue && below);
+  c_frer_reset_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) tick_timeout);
+  c_frer_latent_error :
+  cover property (@(posedge clk) disable iff (!rst_n) latent_error);
+endmodule
+
+bind icn_frer_pipe icn_frer_pipe_cover u_cover (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rogue       (c_rogue),
+    .below       (u_vector.vec_neg),
+    .tick_timeout(op_tick && m_timeout),
+    .latent_error(m_test_now && l_over)
+);

@@ -288,3 +288,52 @@ bind icn_hdr icn_hdr_sva u_hdr_sva (
     .hdr_vq_in_ready(hdr_vq_in_ready),
     .hdr_rq_in_ready(hdr_rq_in_ready)
 );
+
+// Test plan cover points
+module icn_fwd_fdb_cover (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        learn_full,
+    input logic        s1_valid,
+    input logic [95:0] s1_ctx,
+    input logic [ 2:0] older_valid,
+    input logic [95:0] rd_ctx,
+    input logic [95:0] bt_ctx,
+    input logic [95:0] dc_ctx
+);
+  localparam logic [3:0] OP_LEARN = 4'd9;
+
+  // Operation code in bits 3:0 of a context, MAC and VID in bits 63:4
+  function automatic logic same_learn(logic valid, logic [95:0] older, logic [95:0] younger);
+    return valid && older[3:0] == OP_LEARN && younger[3:0] == OP_LEARN && older[63:4] == younger[63:4];
+  endfunction
+
+  function automatic logic learn_of(logic valid, logic [95:0] ctx);
+    return valid && ctx[3:0] == OP_LEARN;
+  endfunction
+
+  wire s1_command = s1_valid && s1_ctx[3:0] < 4'd8;
+  wire learn_in_flight = learn_of(older_valid[0], rd_ctx) || learn_of(older_valid[1], bt_ctx) ||
+      learn_of(older_valid[2], dc_ctx);
+
+  c_fdb_learn_full :
+  cover property (@(posedge clk) disable iff (!rst_n) learn_full);
+  c_fdb_learn_twice :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      s1_valid && (same_learn(older_valid[0], rd_ctx, s1_ctx) ||
+      same_learn(older_valid[1], bt_ctx, s1_ctx) || same_learn(older_valid[2], dc_ctx, s1_ctx)));
+  c_fdb_command_with_learn :
+  cover property (@(posedge clk) disable iff (!rst_n) s1_command && learn_in_flight);
+endmodule
+
+bind icn_fwd_fdb icn_fwd_fdb_cover u_cover (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .learn_full (fdb_dc_valid_q && fdb_dc_is_learn && !fdb_dc_hit && !fdb_dc_free_any),
+    .s1_valid   (fdb_s1_valid_q),
+    .s1_ctx     (fdb_s1_ctx_q),
+    .older_valid({fdb_dc_valid_q, fdb_bt_valid_q, fdb_rd_valid_q}),
+    .rd_ctx     (fdb_rd_ctx_q),
+    .bt_ctx     (fdb_bt_ctx_q),
+    .dc_ctx     (fdb_dc_ctx_q)
+);

@@ -200,3 +200,23 @@ bind icn_mac_merge icn_mac_merge_sva u_sva (
     .rx_flushing  (u_rx.mrx_state_q == u_rx.ST_FLUSH),
     .*
 );
+
+// Test plan cover points
+module icn_mac_merge_rx_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic start_while_open,
+    input logic reset_between
+);
+  c_merge_start_while_open :
+  cover property (@(posedge clk) disable iff (!rst_n) start_while_open);
+  c_merge_rx_reset_between :
+  cover property (@(posedge clk) disable iff (!rst_n) reset_between);
+endmodule
+
+bind icn_mac_merge_rx icn_mac_merge_rx_cover u_cover (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .start_while_open(in_sof && mm_enable && !smd_express && smd_start && mrx_open_q),
+    .reset_between   (!in_sof && mrx_state_q == 3'd0 && rx_reset && mrx_open_q)
+);

@@ -84,3 +84,49 @@ bind icn_mib icn_mib_sva #(
     .cfg_err    (cfg_err),
     .queue_count(queue_count)
 );
+
+// Test plan cover points
+module icn_mib_cover #(
+    parameter int ROW_W = 7
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               cfg_issue,
+    input logic [        3:0] cfg_port,
+    input logic [        5:0] cfg_word,
+    input logic [  ROW_W-1:0] cfg_row,
+    input logic               queue_valid,
+    input logic [        3:0] queue_port,
+    input logic [        5:0] queue_counter,
+    input logic [        3:0] s1_active,
+    input logic [4*ROW_W-1:0] s1_row,
+    input logic [        3:0] s2_active,
+    input logic [4*ROW_W-1:0] s2_row
+);
+  // The read's bank holds an update of the same row, or the queue head is the same counter
+  wire [1:0] bank = cfg_word[1:0];
+  wire in_flight = (s1_active[bank] && s1_row[ROW_W*bank+:ROW_W] == cfg_row) ||
+      (s2_active[bank] && s2_row[ROW_W*bank+:ROW_W] == cfg_row);
+  wire waiting = queue_valid && queue_port == cfg_port && queue_counter == cfg_word;
+
+  c_mib_read_with_increment :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_issue && (in_flight || waiting));
+endmodule
+
+bind icn_mib icn_mib_cover #(
+    .ROW_W(ROW_W)
+) u_cover (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cfg_issue    (cfg_issue),
+    .cfg_port     (cfg_port_q),
+    .cfg_word     (cfg_word_q),
+    .cfg_row      (cfg_row),
+    .queue_valid  (queue_rd_valid),
+    .queue_port   (s0_port),
+    .queue_counter(s0_counter),
+    .s1_active    (s1_active_q),
+    .s1_row       (s1_row_q),
+    .s2_active    (s2_active_q),
+    .s2_row       (s2_row_q)
+);

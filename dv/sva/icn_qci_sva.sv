@@ -163,3 +163,46 @@ bind icn_qci icn_handshake_sva #(
     .ready  (sw_ready),
     .payload({sw_kind, sw_index, sw_field, sw_wdata})
 );
+
+// Test plan cover points
+module icn_qci_pipe_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic octets_exceeded,
+    input logic invalid_latched,
+    input logic invalid_cleared,
+    input logic ipv_open
+);
+  c_qci_octets_exceeded :
+  cover property (@(posedge clk) disable iff (!rst_n) octets_exceeded);
+  c_qci_invalid_rx_latched :
+  cover property (@(posedge clk) disable iff (!rst_n) invalid_latched);
+  c_qci_invalid_rx_cleared :
+  cover property (@(posedge clk) disable iff (!rst_n) invalid_cleared);
+  c_qci_ipv_open :
+  cover property (@(posedge clk) disable iff (!rst_n) ipv_open);
+endmodule
+
+module icn_qci_meter_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic red_cleared
+);
+  c_meter_red_cleared :
+  cover property (@(posedge clk) disable iff (!rst_n) red_cleared);
+endmodule
+
+bind icn_qci_pipe icn_qci_pipe_cover u_cover (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .octets_exceeded(m3_frame && !m3_drop_sdu && !m3_closed && m3_oct_fail),
+    .invalid_latched(m3_frame && !m3_drop_sdu && m3_closed && m3_inv_en_q),
+    .invalid_cleared(m3_gclear && m3_field[0] && pp_inv_q[m3_index[3:0]]),
+    .ipv_open       (m3_frame && m3_pass_gate && !m3_drop_meter && m3_ipv_q[3])
+);
+
+bind icn_qci_meter icn_qci_meter_cover u_cover (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .red_cleared(m3_clear_red && m3_red_latched)
+);

@@ -137,3 +137,21 @@ bind icn_regs icn_regs_sva u_icn_regs_sva (
     .irq_clear   (irq_clear),
     .irq_status_q(irq_status_q)
 );
+
+// Test plan cover points
+module icn_regs_cover (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [11:0] irq_set,
+    input logic [11:0] irq_clear
+);
+  c_regs_w1c_with_event :
+  cover property (@(posedge clk) disable iff (!rst_n) |(irq_set & irq_clear));
+endmodule
+
+bind icn_regs icn_regs_cover u_cover (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .irq_set  (irq_set),
+    .irq_clear(irq_clear)
+);

@@ -85,3 +85,37 @@ bind icn_sched icn_sched_sva u_icn_sched_sva (
     .sch_pre_elig_q(sch_pre_elig_q),
     .q_head_len    (q_head_len)
 );
+
+// Test plan cover points
+module icn_sched_cbs_cover (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 7:0] enable,
+    input logic [20:0] credit[8],
+    input logic [20:0] high [8],
+    input logic [20:0] low  [8]
+);
+  logic at_high, at_low;
+  always_comb begin
+    at_high = 1'b0;
+    at_low  = 1'b0;
+    for (int c = 0; c < 8; c++) begin
+      if (enable[c] && high[c] != 21'd0 && credit[c] == high[c]) at_high = 1'b1;
+      if (enable[c] && low[c] != 21'd0 && credit[c] == low[c]) at_low = 1'b1;
+    end
+  end
+
+  c_cbs_credit_high :
+  cover property (@(posedge clk) disable iff (!rst_n) at_high);
+  c_cbs_credit_low :
+  cover property (@(posedge clk) disable iff (!rst_n) at_low);
+endmodule
+
+bind icn_sched_cbs icn_sched_cbs_cover u_cover (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .enable(cbs_enable),
+    .credit(cbs_int_q),
+    .high  (upd_hi),
+    .low   (upd_lo)
+);

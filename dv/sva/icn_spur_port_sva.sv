@@ -250,3 +250,59 @@ bind icn_spur_port icn_spur_port_sva u_sva (
     .ptx_hold(u_ptx_fcs.gen_lost_tail),
     .*
 );
+
+// Test plan cover points
+module icn_spur_rx_guard_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic jabber,
+    input logic reenable,
+    input logic burst
+);
+  c_spur_jabber_cutoff :
+  cover property (@(posedge clk) disable iff (!rst_n) jabber);
+  c_spur_reenable_in_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) reenable && burst);
+endmodule
+
+module icn_spur_tx_guard_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic stall_cut,
+    input logic tx_busy
+);
+  c_spur_tx_stall_in_frame :
+  cover property (@(posedge clk) disable iff (!rst_n) stall_cut && tx_busy);
+endmodule
+
+bind icn_spur_rx_guard icn_spur_rx_guard_cover u_cover (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .jabber  (grd_jabber),
+    .reenable(cfg_rx_reenable && rx_cut),
+    .burst   (grd_burst_q)
+);
+
+bind icn_spur_tx_guard icn_spur_tx_guard_cover u_cover (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .stall_cut(wd_trigger && wd_stall_over_q),
+    .tx_busy  (tx_busy)
+);
+
+`include "dv/sva/icn_line_port_cover.svh"
+
+bind icn_spur_port icn_line_port_cover u_cover (
+    .clk_core        (clk_core),
+    .rst_core_n      (rst_core_n),
+    .rx_clk          (mii_rx_clk),
+    .rx_dv           (mii_rx_dv),
+    .rst_rx_n        (rst_rx_n),
+    .tx_clk          (mii_tx_clk),
+    .tx_en           (mii_tx_en),
+    .rst_tx_n        (rst_tx_n),
+    .p_open          (u_merge.p_open),
+    .tx_recover      (tx_recover),
+    .frame_taken     (tx_valid && tx_ready && tx_first),
+    .jabber_in_pframe(u_rx_guard.grd_jabber && u_merge.u_rx.mrx_open_q)
+);

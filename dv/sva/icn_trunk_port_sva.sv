@@ -232,3 +232,21 @@ bind icn_trunk_port icn_trunk_port_sva u_sva (
     .ptx_hold(u_ptx_fcs.gen_lost_tail),
     .*
 );
+
+// Test plan cover points
+`include "dv/sva/icn_line_port_cover.svh"
+
+bind icn_trunk_port icn_line_port_cover u_cover (
+    .clk_core        (clk_core),
+    .rst_core_n      (rst_core_n),
+    .rx_clk          (gmii_rx_clk),
+    .rx_dv           (gmii_rx_dv),
+    .rst_rx_n        (rst_rx_n),
+    .tx_clk          (gmii_tx_clk),
+    .tx_en           (gmii_tx_en),
+    .rst_tx_n        (rst_tx_n),
+    .p_open          (u_merge.p_open),
+    .tx_recover      (tx_recover),
+    .frame_taken     (tx_valid && tx_ready && tx_first),
+    .jabber_in_pframe(1'b0)
+);
