@@ -37,6 +37,7 @@ elab:
 include dv/model/model.mk
 include dv/tb/top.mk
 include syn/synth.mk
+include dv/coverage/coverage.mk
 
 # Unit testbenches: dv/unit/NAME/files.f with top module tb_NAME
 build-unit-%:

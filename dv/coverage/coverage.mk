@@ -1,0 +1,12 @@
+# Coverage of the RTL from the runs of make test
+
+COVERAGE_FLAGS ?= --coverage-line --coverage-user dv/coverage/coverage.vlt
+VFLAGS    += $(COVERAGE_FLAGS)
+TOP_FLAGS += $(COVERAGE_FLAGS)
+
+.PHONY: coverage
+
+# The tests run only when no run has left its coverage data, and their verdict is make test's
+coverage:
+	$(if $(wildcard $(BUILD)/unit/*/coverage.dat $(BUILD)/top/*/coverage.dat),,-$(MAKE) test)
+	$(PYTHON) dv/scripts/coverage.py --build $(BUILD)
