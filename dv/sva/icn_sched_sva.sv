@@ -119,3 +119,38 @@ bind icn_sched_cbs icn_sched_cbs_cover u_cover (
     .high  (upd_hi),
     .low   (upd_lo)
 );
+
+module icn_sched_gate_cover (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       time_step,
+    input logic       pending,
+    input logic       running,
+    input logic       swap,
+    input logic       hold,
+    input logic [5:0] head_index,
+    input logic [7:0] closing,
+    input logic [7:0] transmit
+);
+  c_gate_change_across_step :
+  cover property (@(posedge clk) disable iff (!rst_n) pending && time_step);
+  c_gate_swap_in_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) swap && running && head_index != 6'd0);
+  c_gate_swap_held :
+  cover property (@(posedge clk) disable iff (!rst_n) swap && hold);
+  c_gate_swap_on_wire :
+  cover property (@(posedge clk) disable iff (!rst_n) swap && |(closing & transmit));
+endmodule
+
+bind icn_sched icn_sched_gate_cover u_gate_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .time_step (u_gate.time_step),
+    .pending   (u_gate.pending),
+    .running   (u_gate.running),
+    .swap      (u_gate.swap_pulse),
+    .hold      (u_gate.hold),
+    .head_index(u_gate.head_index),
+    .closing   (gate_closing),
+    .transmit  (wire_transmit)
+);
