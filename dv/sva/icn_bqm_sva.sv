@@ -497,7 +497,11 @@ module icn_bqm_cover (
     input logic [     11:0] fl_free,
     input logic             splice_valid,
     input logic             adm_rvalid,
-    input logic [     14:0] adm_nodesc
+    input logic [     14:0] adm_nodesc,
+    input logic             deq_picked,
+    input logic [      6:0] deq_queue,
+    input logic             flush_picked,
+    input logic [      6:0] flush_queue
 );
   logic double_release;
   always_comb begin
@@ -508,12 +512,18 @@ module icn_bqm_cover (
           double_release = 1'b1;
   end
 
-  // A plain dequeue and a flush dequeue of one queue in the pipeline together
+  // A plain dequeue and a flush dequeue of one queue picked together, or in the pipeline together
   wire race_s2 = s2_queue == s1_queue && ((s1_deq && s2_flush) || (s1_flush && s2_deq && !s2_flush));
   wire race_s3 = s3_queue == s1_queue && ((s1_deq && s3_flush) || (s1_flush && s3_deq && !s3_flush));
+  wire flush_in_pipe = (s1_flush && s1_queue == deq_queue) || (s2_flush && s2_queue == deq_queue) ||
+      (s3_flush && s3_queue == deq_queue);
+  wire deq_in_pipe = (s1_deq && s1_queue == flush_queue) ||
+      (s2_deq && !s2_flush && s2_queue == flush_queue) || (s3_deq && !s3_flush && s3_queue == flush_queue);
+  wire race_pick = (deq_picked && flush_picked && deq_queue == flush_queue) ||
+      (deq_picked && flush_in_pipe) || (flush_picked && deq_in_pipe);
 
   c_bqm_deq_flush_race :
-  cover property (@(posedge clk) disable iff (!rst_n) race_s2 || race_s3);
+  cover property (@(posedge clk) disable iff (!rst_n) race_s2 || race_s3 || race_pick);
   c_bqm_double_release :
   cover property (@(posedge clk) disable iff (!rst_n) double_release);
   c_bqm_last_cell_splice :
@@ -540,5 +550,9 @@ bind icn_bqm icn_bqm_cover u_cover (
     .fl_free     (u_alloc.fl_free_q),
     .splice_valid(u_alloc.splice_valid),
     .adm_rvalid  (adm_rvalid),
-    .adm_nodesc  (adm_nodesc)
+    .adm_nodesc  (adm_nodesc),
+    .deq_picked  (|(u_qm.u_issue.deq_pick_q & u_qm.u_issue.deq_slot_valid_q)),
+    .deq_queue   ({u_qm.u_issue.deq_port_q, u_qm.u_issue.deq_class_q}),
+    .flush_picked(u_qm.u_issue.flush_pick_valid_q),
+    .flush_queue (u_qm.u_issue.flush_pick_queue_q)
 );
