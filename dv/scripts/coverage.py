@@ -23,6 +23,7 @@ def parse_args():
     parser.add_argument("--known", default="dv/tests/known_issues.txt")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
     parser.add_argument("--files", action="store_true", help="print the figures of every file")
+    parser.add_argument("--misses", action="store_true", help="print every branch never taken")
     return parser.parse_args()
 
 
@@ -212,6 +213,11 @@ def main():
             per_file[filename][3] += 1
         for filename, (lh, lt, ah, at) in sorted(per_file.items()):
             print(f"  {filename:44s} lines {lh:5d}/{lt:<5d} branches {ah:5d}/{at:<5d}")
+
+    if args.misses:
+        for (filename, line, _, name), count in sorted(arms.items(), key=lambda item: (item[0][0], int(item[0][1]))):
+            if count == 0:
+                print(f"  never taken  {filename}:{line} {name}")
 
     # Misses not listed as known issues fail the target
     failures = []

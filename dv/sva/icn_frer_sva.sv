@@ -159,3 +159,20 @@ bind icn_frer_pipe icn_frer_pipe_cover u_cover (
     .tick_timeout(op_tick && m_timeout),
     .latent_error(m_test_now && l_over)
 );
+
+module icn_frer_rtag_edit_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic inserting,
+    input logic tagged
+);
+  c_rtag_after_vlan :
+  cover property (@(posedge clk) disable iff (!rst_n) inserting && tagged);
+endmodule
+
+bind icn_frer_rtag_edit icn_frer_rtag_edit_cover u_cover (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .inserting(rt_inserting),
+    .tagged   (rt_tagged_q)
+);
