@@ -164,15 +164,15 @@ module icn_frer_rtag_edit_cover (
     input logic clk,
     input logic rst_n,
     input logic inserting,
-    input logic tagged
+    input logic vlan_tagged
 );
   c_rtag_after_vlan :
-  cover property (@(posedge clk) disable iff (!rst_n) inserting && tagged);
+  cover property (@(posedge clk) disable iff (!rst_n) inserting && vlan_tagged);
 endmodule
 
 bind icn_frer_rtag_edit icn_frer_rtag_edit_cover u_cover (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .inserting(rt_inserting),
-    .tagged   (rt_tagged_q)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .inserting  (rt_inserting),
+    .vlan_tagged(rt_tagged_q)
 );
