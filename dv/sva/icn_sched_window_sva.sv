@@ -91,3 +91,37 @@ bind icn_sched_window icn_sched_window_sva u_icn_sched_window_sva (
     .cct_d         (eng_cct_d_q),
     .cmt_state     (cmt_state_q)
 );
+
+// Test plan cover points
+module icn_sched_window_cover (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        valid,
+    input logic [ 5:0] head,
+    input logic [29:0] interval,
+    input logic [ 7:0] gates,
+    input logic [ 7:0] next_gates
+);
+  // Gates of the entry before the one in force
+  logic [5:0] head_q;
+  logic [7:0] gates_q, before_gates;
+  always @(posedge clk) begin
+    head_q  <= head;
+    gates_q <= gates;
+    if (head != head_q) before_gates <= gates_q;
+  end
+
+  c_gate_closed_by_40ns :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      valid && interval == 30'd40 && |(before_gates & next_gates & ~gates));
+endmodule
+
+bind icn_sched_window icn_sched_window_cover u_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .valid     (sl_v_q[0] && sl_v_q[1] && eng_running_q),
+    .head      (sl_idx_q[0]),
+    .interval  (sl_ivl_q[0]),
+    .gates     (sl_gates_q[0]),
+    .next_gates(sl_gates_q[1])
+);
