@@ -156,6 +156,16 @@ def main():
     # Merge
     runs = sorted(glob.glob(os.path.join(args.build, "unit", "*", "coverage.dat")) +
                   glob.glob(os.path.join(args.build, "top", "*", "coverage.dat")))
+    # A run that stopped early leaves the coverage.dat of an earlier run behind it. A good run
+    # writes its run.log's last lines just after the coverage data.
+    def stale_run(run):
+        log = os.path.join(os.path.dirname(run), "run.log")
+        return os.path.exists(log) and os.path.getmtime(run) < os.path.getmtime(log) - 10
+
+    stale = [run for run in runs if stale_run(run)]
+    runs = [run for run in runs if run not in stale]
+    for run in stale:
+        print(f"skipped {run}, older than its run.log")
     if not runs:
         sys.exit("no coverage.dat under " + args.build + ", run make test first")
     merged = os.path.join(out, "merged.dat")
