@@ -136,7 +136,10 @@
   endfunction
 
   // PTP event frame of random content with a version 2 header, so the egress check can read
-  // its message type
+  // its message type. The message type is random as well, so the frame must be at least
+  // 82 bytes long to hold the body of every type (Announce is the longest).
+  localparam int PTP_MIN_LENGTH = 82;
+
   function octets_t ptp_frame(logic [47:0] da, logic [47:0] sa, int length);
     octets_t data = make_frame(da, sa, length, -1, 0, 0, 16'h88F7, gen);
     int      message_length = length - 18;
@@ -167,7 +170,7 @@
     note("phase: receive timestamps");
     for (int p = 0; p < NUM_SPUR + NUM_TRUNK; p++)
       for (int i = 0; i < per_port; i++) begin
-        line_item item = item_of(ptp_frame(TRAP_DA, mac_of(p, i), gen.range(64, 100)),
+        line_item item = item_of(ptp_frame(TRAP_DA, mac_of(p, i), gen.range(PTP_MIN_LENGTH, 118)),
                                  12 + gen.range(0, 40));
         sent.push_back(item);
         send_item(p, item);
@@ -186,7 +189,7 @@
     // Transmit: each injected frame goes to every spur and trunk and adds 14 entries
     note("phase: transmit timestamps");
     for (int f = 0; f < frames_tx; f++) begin
-      octets_t data = ptp_frame(BROADCAST, mac_of(HOST_PORT, f), gen.range(64, 90));
+      octets_t data = ptp_frame(BROADCAST, mac_of(HOST_PORT, f), gen.range(PTP_MIN_LENGTH, 108));
       logic [31:0] next_tag, status, sec_hi, sec_lo, ns, info;
       int seen = 0;
       repeat (4) void'(data.pop_back());
