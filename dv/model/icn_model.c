@@ -2557,13 +2557,21 @@ static int brk_cmp(const void *a, const void *b)
 
 /*
  * Whether a copy of class cls sits in the queue of p at t: 0 surely not, 1 surely, 2 maybe.
- * A copy enters within the end window after its frame ended and leaves when its first
- * mPacket starts. A copy that never left is in the queue unless congestion may have
- * refused it.
+ * A copy enters within the end window after its frame ended. It leaves when its reader
+ * dequeues it, between its choice and its first preamble byte, so from the start allowance
+ * before its first mPacket on it may be gone. A pending copy may have been dequeued for a
+ * burst not yet reported, which is any time after the last reported burst. A copy that never
+ * left is in the queue unless congestion may have refused it.
  */
+static ps_t dequeue_lead(int p)
+{
+    return (allowance(p) + 1) * byte_ps(p) + GATE_LAG_HI;
+}
+
 static int queued_at(int p, int cls, ps_t t)
 {
     int q, sure = 0, maybe = 0, k;
+    ps_t lead = dequeue_lead(p), line = m.nwire[p] ? m.wire[p][m.nwire[p] - 1].t_end : 0;
 
     for (q = 0; q < m.qlen[p]; q++) {
         const copy_t *c = &m.copies[m.queue[p][q]];
@@ -2580,7 +2588,8 @@ static int queued_at(int p, int cls, ps_t t)
         if (out != PS_NEVER_END && out <= t)
             continue;
         if (c->t_ready + m.end_window <= t && c->required && c->nvar == 1 &&
-            c->state != CP_SKIPPED)
+            c->state != CP_SKIPPED && (out == PS_NEVER_END || t < out - lead) &&
+            (c->state != CP_PENDING || t < line - lead))
             sure = 1;
         else
             maybe = 1;
@@ -2643,7 +2652,11 @@ static int credit_at(int p, int cls, ps_t t, long double *lo, long double *hi)
         const copy_t *cp = &m.copies[m.queue[p][q]];
         ADD_PT(cp->t_ready);
         ADD_PT(cp->t_ready + m.end_window);
+        if ((cp->state == CP_DELIVERED || cp->state == CP_ABANDONED) && cp->t_out != PS_NEVER)
+            ADD_PT(cp->t_out - dequeue_lead(p));
     }
+    if (m.nwire[p])
+        ADD_PT(m.wire[p][m.nwire[p] - 1].t_end - dequeue_lead(p));
     for (k = 0; k < m.ntx[p]; k++)
         ADD_PT(m.txh[p][k].t_start);
     if (s->nrun) {
@@ -5581,6 +5594,8 @@ static unsigned sched_read(int p, int off, ps_t t, unsigned value, unsigned *mas
             lo = -(long double)tl_at(&s->cbs_lo[c], t) - 1.0L;
         got = (long double)(int)value / 4096.0L;
         if (got < lo - 1.5L || got > hi + 1.5L) {
+            printf("icn_model: port %d class %d credit %.1Lf bits at %lld ps, bounds %.1Lf to "
+                   "%.1Lf\n", p, c, got, t, lo, hi);
             *mask = ~0u;
             return (unsigned)(int)(lo * 4096.0L);
         }
@@ -6802,8 +6817,11 @@ static int check_timing(int port, const copy_t *c, const frame_t *f, int cls, in
     /* The frame was offered at its choice, at most the start allowance before its start */
     if (!may_start(port, cls, f->len, path, t_start - (allowance(port) + 1) * byte_ps(port) -
                    GATE_LAG_HI, t_start)) {
+        long double lo, hi;
+        credit_at(port, cls, t_start, &lo, &hi);
         fail("tx port %d: frame %d of class %d starts at %lld ps with its gate closed, not "
-             "fitting before the close, or without credit", port, c->frame, cls, t_start);
+             "fitting before the close, or without credit (%.1Lf to %.1Lf bits)", port, c->frame,
+             cls, t_start, lo, hi);
         return ICN_ERR;
     }
 

@@ -1898,6 +1898,43 @@ static void test_gate_hold_swap(void)
     }
 }
 
+/*
+ * Class 6 of trunk 12 shaped to 100 Mb/s banks about 800 bits behind a class 7 frame. Its
+ * only frame then leaves the queue at its dequeue, which sets the credit to 0 before the
+ * preamble, so the frame's spend of about 7,258 bits is taken from 0.
+ */
+static void test_cbs_dequeue(void)
+{
+    unsigned char a[1000], c[1000];
+    long long tc, t_end_c, t_start_a, t_end_a;
+
+    tagged(c, BCAST, MAC_A, 7, 1, 1000, 122);
+    tagged(a, BCAST, MAC_A, 6, 1, 1000, 123);
+    start(12, 2);
+    vlan(1, (1 << 12) | (1 << 13), 0, 1);
+    wr(GATE(12, CBS_IDLE_SLOPE(6)), 262144);
+    wr(GATE(12, CBS_SEND_SLOPE(6)), 2359296);
+    wr(GATE(12, CBS_HI_CREDIT(6)), 100000);
+    wr(GATE(12, CBS_LO_CREDIT(6)), 100000);
+    wr(GATE(12, CBS_ENABLE), 1 << 6);
+    now += 10 * US;
+    tc = rx(13, c, 1000, 0);
+    now = tc - 1000 * TRUNK_BYTE;
+    rx(13, a, 1000, 0);
+    CHECK(tx(12, c, 1000, tc + 500000) == 0, "class 7 frame first");
+    t_end_c = tc + 500000 + 1008 * TRUNK_BYTE;
+    t_start_a = t_end_c + 12 * TRUNK_BYTE + 200000;
+    CHECK(tx(12, a, 1000, t_start_a) == 0, "class 6 frame after it");
+    t_end_a = t_start_a + 1008 * TRUNK_BYTE;
+
+    now = t_end_a + 1000;
+    CHECK(icn_model_reg_read(GATE(12, CBS_CREDIT(6)), (unsigned)(-7258 * 4096), 0, now) == 0,
+          "spend taken from 0 after the dequeue");
+    CHECK(icn_model_reg_read(GATE(12, CBS_CREDIT(6)), (unsigned)(-5000 * 4096), 0, now) != 0,
+          "credit kept from before the dequeue");
+    CHECK(icn_model_reg_read(GATE(12, CBS_CREDIT(6)), 0, 0, now) != 0, "credit is not 0");
+}
+
 /* Class 6 of trunk 12 shaped to 100 Mb/s: the second of two 1,000-byte frames waits for credit */
 static void test_cbs(void)
 {
@@ -2850,6 +2887,7 @@ int main(void)
     test_gate_hold_swap();
     test_gate_inversion();
     test_cbs();
+    test_cbs_dequeue();
     test_timestamps();
     test_timestamp_order();
     test_frer_recovery();
