@@ -7200,12 +7200,36 @@ static ps_t express_ready_late(const frame_t *f)
 }
 
 /*
- * From when an express frame surely waits for a cut: it is ready, its gate is open, it fits
- * before the close and its shaper allows it. PS_NEVER when that is not known.
+ * When the express path could take a frame again after the last express burst that started
+ * before t: the last byte of that frame on a trunk, its whole gap on a spur.
  */
-static ps_t express_waits_from(int p, int cls, const frame_t *f)
+static ps_t express_free_before(int p, ps_t t)
 {
-    return eligible_from(p, cls, f->len, PATH_EXPRESS, express_ready_late(f));
+    int i;
+
+    for (i = m.nwire[p] - 1; i >= 0; i--) {
+        const burst_t *b = &m.wire[p][i];
+        if (b->t_start >= t || (b->kind != BURST_EXPRESS && b->kind != BURST_CUT))
+            continue;
+        return b->t_end + (p < TRUNK_BASE ? 12 * byte_ps(p) : 0);
+    }
+    return 0;
+}
+
+/*
+ * From when an express frame surely waits for a cut of the preemptable mPacket that started
+ * at t_burst: it is ready, its gate is open, it fits before the close and its shaper allows
+ * it. An express frame still on the wire keeps the express path closed, so the waiting frame
+ * is picked only after that, within the start allowance, and its gate and fit are judged
+ * from then. PS_NEVER when that is not known.
+ */
+static ps_t express_waits_from(int p, int cls, const frame_t *f, ps_t t_burst)
+{
+    ps_t from = express_ready_late(f), free = express_free_before(p, t_burst);
+
+    if (free + allowance(p) * byte_ps(p) > from)
+        from = free + allowance(p) * byte_ps(p);
+    return eligible_from(p, cls, f->len, PATH_EXPRESS, from);
 }
 
 /*
@@ -7232,7 +7256,7 @@ static int mm_check_express(int p, const copy_t *c, const frame_t *f, int cls, p
     }
 
     if (x->need_cause) {
-        ps_t waits = express_waits_from(p, cls, f);
+        ps_t waits = express_waits_from(p, cls, f, x->cut_data_start);
         x->need_cause = 0;
         frag_size_at_start(p, x->cut_start, &lo, &hi);
         if (f->t_end > x->cut_end) {
@@ -7244,15 +7268,17 @@ static int mm_check_express(int p, const copy_t *c, const frame_t *f, int cls, p
             long long need = sent > min_frag(hi) ? sent : min_frag(hi);
             if (x->cut_bytes > need + 1) {
                 fail("tx port %d: fragment of %d data bytes cut at %lld ps, express frame %d "
-                     "was waiting from byte %lld", p, x->cut_bytes, x->cut_end, c->frame, need);
+                     "was waiting from byte %lld (%lld ps)", p, x->cut_bytes, x->cut_end,
+                     c->frame, need, waits);
                 r = ICN_ERR;
             }
         }
     } else if (x->final_valid && express_ready_late(f) < x->final_end &&
-               express_waits_from(p, cls, f) != PS_NEVER &&
-               express_waits_from(p, cls, f) < x->final_end) {
+               express_waits_from(p, cls, f, x->final_data_start) != PS_NEVER &&
+               express_waits_from(p, cls, f, x->final_data_start) < x->final_end) {
         /* The last preemptable mPacket went on whole although this frame was waiting */
-        long long sent = (express_waits_from(p, cls, f) - x->final_data_start) / bt + 1;
+        long long sent = (express_waits_from(p, cls, f, x->final_data_start) -
+                          x->final_data_start) / bt + 1;
         long long first = sent + 1;
 
         add_frag_span(p, x->final_data_start - burst_max(p), x->final_end, &lo, &hi);

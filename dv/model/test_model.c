@@ -1819,6 +1819,68 @@ static void test_gate_hold(void)
     }
 }
 
+/* Egress copy of a tagged frame on a port that untags it */
+static void untag(const unsigned char *in, int len, unsigned char *out)
+{
+    memcpy(out, in, 12);
+    memcpy(out + 12, in + 16, len - 16);
+    fcs(out, len - 4);
+}
+
+/*
+ * Trunk 12 with preemption active, class 0 preemptable and class 7 closed from 44 to 64 us
+ * of every 100 us cycle. Express frame X1 cuts P and is on the wire until 1041.124 us, so the
+ * express path can pick X2 only after that. A 300-byte X2 no longer fits before the close by
+ * then, so P's continuation may go whole and X2 waits for the opening. A 64-byte X2 still
+ * fits and should have cut the continuation.
+ */
+static const unsigned express_close[] = { 0, 0xff, 44000, 0, 0x7f, 20000, 0, 0xff, 36000 };
+
+static void test_gate_express_busy(void)
+{
+    unsigned char p[1500], x1[600], x1_out[596], x2[300], x2_out[296], buf[1600];
+    long long s, x1_start;
+    int n, variant;
+
+    frame(p, BCAST, MAC_A, 1500, 130);
+    tagged(x1, BCAST, MAC_B, 7, 1, 600, 131);
+    untag(x1, 600, x1_out);
+    for (variant = 0; variant < 2; variant++) {
+        start(12, 2);
+        vlan(1, (1 << 12) | (1 << 13), 0x7fff, 1);
+        wr(PORT_MM_CTRL(12), 0x00030a03);
+        wr(PORT_PREEMPT(12), 0x01);
+        ptp_align();
+        gate_list(12, express_close, 3, 100000, 1000000);
+        rx_at(13, p, 1500, 1030 * US);
+        rx_at(13, x1, 600, 1036 * US);
+        if (variant == 0) {
+            tagged(x2, BCAST, MAC_C, 7, 1, 300, 132);
+            untag(x2, 300, x2_out);
+            rx_at(13, x2, 300, 1038600000LL);
+        } else {
+            express_pair(x2, x2_out, MAC_C, 133);
+            rx_at(13, x2, 64, 1038600000LL);
+        }
+
+        s = 1030 * US + 500000;
+        n = frag(buf, -1, p, 700, 0);
+        CHECK(txm(12, SMD_S[0], buf, n, 7, s) == 0, "P cut for X1 after 700 bytes");
+        x1_start = txm_end + 12 * TRUNK_BYTE;
+        CHECK(txe(12, x1_out, 596, x1_start) == 0, "X1 between the fragments");
+        n = frag(buf, SMD_S[0], p + 700, 800, 1);
+        CHECK(txm(12, SMD_C[0], buf, n, 6, line_free[12] + 12 * TRUNK_BYTE) == 0,
+              "continuation sent whole");
+        if (variant == 0) {
+            CHECK(txe(12, x2_out, 296, 1064 * US + 500000) == 0, "X2 at the opening");
+            CHECK(icn_model_report("") == 0, "clean");
+        } else {
+            CHECK(txe(12, x2_out, 64, line_free[12] + 12 * TRUNK_BYTE) != 0,
+                  "continuation should have been cut for X2");
+        }
+    }
+}
+
 /*
  * Trunk 12 with class 7 open only in the first 200 us of each 500 us cycle. A class 0 frame
  * that starts 0.8 us before class 7 closes may have been chosen when the waiting class 7 frame
@@ -2884,6 +2946,7 @@ int main(void)
     test_max_sdu();
     test_gate_list();
     test_gate_hold();
+    test_gate_express_busy();
     test_gate_hold_swap();
     test_gate_inversion();
     test_cbs();
