@@ -7220,16 +7220,27 @@ static ps_t express_free_before(int p, ps_t t)
  * From when an express frame surely waits for a cut of the preemptable mPacket that started
  * at t_burst: it is ready, its gate is open, it fits before the close and its shaper allows
  * it. An express frame still on the wire keeps the express path closed, so the waiting frame
- * is picked only after that, within the start allowance, and its gate and fit are judged
- * from then. PS_NEVER when that is not known.
+ * is offered only after that, and its gate and fit are judged from then. PS_NEVER when that is
+ * not known.
  */
 static ps_t express_waits_from(int p, int cls, const frame_t *f, ps_t t_burst)
 {
     ps_t from = express_ready_late(f), free = express_free_before(p, t_burst);
 
-    if (free + allowance(p) * byte_ps(p) > from)
-        from = free + allowance(p) * byte_ps(p);
-    return eligible_from(p, cls, f->len, PATH_EXPRESS, from);
+    return eligible_from(p, cls, f->len, PATH_EXPRESS, free > from ? free : from);
+}
+
+/*
+ * Bytes of the preemptable mPacket whose data started at data_start that may go out before an
+ * express frame waiting from waits is ready at the merge sublayer. When the wait starts at
+ * an event rather than at the frame's arrival, the reader's choice and start-up come on top,
+ * which the start allowance covers.
+ */
+static long long express_wait_bytes(int p, const frame_t *f, ps_t waits, ps_t data_start)
+{
+    long long sent = (waits - data_start) / byte_ps(p) + 1;
+
+    return waits > express_ready_late(f) ? sent + allowance(p) : sent;
 }
 
 /*
@@ -7240,7 +7251,7 @@ static ps_t express_waits_from(int p, int cls, const frame_t *f, ps_t t_burst)
 static int mm_check_express(int p, const copy_t *c, const frame_t *f, int cls, ps_t ts)
 {
     mm_tx *x = &m.mtx[p];
-    ps_t bt = byte_ps(p), t1 = ts - PICK_LEAD - m.mm_window;
+    ps_t t1 = ts - PICK_LEAD - m.mm_window;
     int pre = class_preemptable(p, cls, t1, ts), r = ICN_OK, lo, hi;
 
     if (pre == 1 && mm_active(p, t1, ts) == 1) {
@@ -7264,7 +7275,7 @@ static int mm_check_express(int p, const copy_t *c, const frame_t *f, int cls, p
                  p, x->cut_end, c->frame);
             r = ICN_ERR;
         } else if (waits != PS_NEVER) {
-            long long sent = (waits - x->cut_data_start) / bt + 1;
+            long long sent = express_wait_bytes(p, f, waits, x->cut_data_start);
             long long need = sent > min_frag(hi) ? sent : min_frag(hi);
             if (x->cut_bytes > need + 1) {
                 fail("tx port %d: fragment of %d data bytes cut at %lld ps, express frame %d "
@@ -7277,8 +7288,9 @@ static int mm_check_express(int p, const copy_t *c, const frame_t *f, int cls, p
                express_waits_from(p, cls, f, x->final_data_start) != PS_NEVER &&
                express_waits_from(p, cls, f, x->final_data_start) < x->final_end) {
         /* The last preemptable mPacket went on whole although this frame was waiting */
-        long long sent = (express_waits_from(p, cls, f, x->final_data_start) -
-                          x->final_data_start) / bt + 1;
+        long long sent = express_wait_bytes(p, f, express_waits_from(p, cls, f,
+                                                                     x->final_data_start),
+                                            x->final_data_start);
         long long first = sent + 1;
 
         add_frag_span(p, x->final_data_start - burst_max(p), x->final_end, &lo, &hi);
