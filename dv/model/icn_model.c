@@ -6801,11 +6801,39 @@ static ps_t line_ready(int port, const frame_t *f, int cls, int path, ps_t t_sta
     return t_ok;
 }
 
+/*
+ * Latest first preamble byte of the copies of class cls queued at port ahead of c, after which
+ * c is surely the head of its queue. PS_NEVER_END while one of them is unsent.
+ */
+static ps_t ahead_in_class(int port, const copy_t *c, int cls)
+{
+    ps_t last = PS_NEVER;
+    int q, k;
+
+    for (q = 0; q < m.qlen[port]; q++) {
+        const copy_t *o = &m.copies[m.queue[port][q]];
+        int hit = 0;
+        if (o == c)
+            break;
+        if (o->refused || o->state == CP_SKIPPED || o->t_ready > c->t_ready)
+            continue;
+        for (k = 0; k < o->nvar; k++)
+            hit |= o->var[k].cls == cls;
+        if (!hit)
+            continue;
+        if (o->state == CP_PENDING || o->t_out == PS_NEVER)
+            return PS_NEVER_END;
+        if (o->t_out > last)
+            last = o->t_out;
+    }
+    return last;
+}
+
 /* Line timing of a delivered copy: store and forward, latency and strict priority */
 static int check_timing(int port, const copy_t *c, const frame_t *f, int cls, int path,
                         ps_t t_start)
 {
-    ps_t t_ok, lead = PICK_LEAD;
+    ps_t t_ok, lead = PICK_LEAD, ahead_out;
     int i;
 
     if (t_start < f->t_end) {
@@ -6837,8 +6865,10 @@ static int check_timing(int port, const copy_t *c, const frame_t *f, int cls, in
     /*
      * A port picks its next frame no earlier than 2 us before that frame's start on the wire,
      * the end of the previous gap. A lower class frame is therefore wrong only if this copy was
-     * surely enqueued before the earliest such pick, on the same path, and could go.
+     * surely enqueued before the earliest such pick, on the same path, and could go. Only the
+     * head of the class's queue is offered, so the copy must also have been the head then.
      */
+    ahead_out = ahead_in_class(port, c, cls);
     for (i = m.ntx[port] - 1; i >= 0; i--) {
         const tx_rec *r = &m.txh[port][i];
         ps_t t1 = r->t_start - lead - m.mm_window;
@@ -6854,6 +6884,8 @@ static int check_timing(int port, const copy_t *c, const frame_t *f, int cls, in
         if (paths != 1 << r->path)
             continue;
         if (held_by_verify(port, cls, f->len, t1, r->t_start))
+            continue;
+        if (ahead_out > t1)
             continue;
         if (!surely_offered(port, cls, f->len, path, t1, r->t_start))
             continue;

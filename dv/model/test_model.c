@@ -1917,6 +1917,32 @@ static void test_gate_inversion(void)
 }
 
 /*
+ * Only the head of a class's queue is offered. A 1,500-byte class 7 frame that no longer fits
+ * before 1.2 ms holds back the 64-byte class 7 frame behind it, so a class 0 frame may go at
+ * 1.197 ms although the short frame alone would have fitted.
+ */
+static void test_gate_head_of_line(void)
+{
+    unsigned char a[64], l[1500], l_out[1496], x[64], x_out[64];
+
+    frame(a, BCAST, MAC_A, 64, 142);
+    tagged(l, BCAST, MAC_B, 7, 1, 1500, 143);
+    untag(l, 1500, l_out);
+    express_pair(x, x_out, MAC_C, 144);
+    start(12, 2);
+    vlan(1, (1 << 12) | (1 << 13), 0x7fff, 1);
+    ptp_align();
+    gate_list(12, seven_first, 2, 500000, 1000000);
+    rx_at(13, l, 1500, 1190 * US);
+    rx_at(13, x, 64, 1190 * US + 700000);
+    rx_at(13, a, 64, 1196 * US);
+    CHECK(tx(12, a, 64, 1197 * US) == 0, "class 0 frame");
+    CHECK(tx(12, l_out, 1496, 1500 * US + 100000) == 0, "long class 7 frame in the next window");
+    CHECK(tx(12, x_out, 64, line_free[12] + 12 * TRUNK_BYTE) == 0, "short class 7 frame behind it");
+    CHECK(icn_model_report("") == 0, "clean");
+}
+
+/*
  * Hold across swaps on trunk 12: a list of one SetAndHoldMAC entry from 1 ms, then at 1.2 ms a
  * list that starts with SetAndHoldMAC (hold stays, no new rise) or with SetGateStates (hold
  * falls at the swap and rises again ahead of the second entry, and SetGateStates keeps it).
@@ -2949,6 +2975,7 @@ int main(void)
     test_gate_express_busy();
     test_gate_hold_swap();
     test_gate_inversion();
+    test_gate_head_of_line();
     test_cbs();
     test_cbs_dequeue();
     test_timestamps();
