@@ -415,7 +415,8 @@ Test                         What it checks
                              low limit after a 1,522-byte frame; the credit still while the class's gate is closed
 ``top-timestamps``           random PHY latencies with fractions on all 14 line ports, line clocks at random phase and up to
                              100 ppm off; receive timestamps of trapped frames from every port and transmit timestamps of
-                             injected frames sent to every port, each against the exact PTP time at the SFD edge the PHY
+                             injected frames sent to every port (PTP frames of 82 to 118 bytes with a version 2 header, long
+                             enough for the body of every message type), each against the exact PTP time at the SFD edge the PHY
                              model reports, less or plus the latency; prints ``timestamp_worst_cycles`` and fails above 1.0
 ``top-frer_replication_1``   part 1 of the replication target, one talker's stream of 64-byte frames arriving on both
                              trunks as two R-TAG'd copies for spur 0. The leading trunk sends a new number every 68 us,
@@ -821,11 +822,14 @@ failing it.
   credit between a frame's choice and its first preamble byte is now settled in the
   specification (the queue resets positive credit when the reader dequeues the frame), and the
   model does not yet follow it.
-* The specification does not yet say what the shaper's credit does between a frame's choice and
-  its first preamble byte, whether hold falls when a SetAndHoldMAC entry follows a release by
-  less than the hold lead, or how late events after a short entry may be. The model counts a
-  chosen frame as queued until its preamble, accepts either count of ``MM_HOLD`` for the second
-  point, and allows no extra delay for the third.
+* The model takes a shaped class's queue as emptied when the reader dequeues its last frame, as
+  the interface specification says. Because the dequeue comes somewhere within the start
+  allowance before the first preamble byte, the model treats the queue as maybe empty from then,
+  and treats a queued frame as maybe dequeued once the line is past the last burst it has been
+  told of. Two points that the specification has since settled are still checked loosely. The
+  model accepts either count of ``MM_HOLD`` when a SetAndHoldMAC entry follows a release by less
+  than the hold lead, and it allows no extra delay for an event after an entry shorter than one
+  step of the time bus.
 * ``top-gates`` (seed 1) stopped at 1.024 ms on the transmit tracker's bound check
   ``a_start_after_stamp``. The check allowed no frame to be taken on either path while the port
   had a transmit delimiter pending, but timestamps are paired with frames by kind, and the
