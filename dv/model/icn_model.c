@@ -2559,13 +2559,21 @@ static int brk_cmp(const void *a, const void *b)
 
 /*
  * Whether a copy of class cls sits in the queue of p at t: 0 surely not, 1 surely, 2 maybe.
- * A copy enters within the end window after its frame ended and leaves when its first
- * mPacket starts. A copy that never left is in the queue unless congestion may have
- * refused it.
+ * A copy enters within the end window after its frame ended. It leaves when its reader
+ * dequeues it, between its choice and its first preamble byte, so from the start allowance
+ * before its first mPacket on it may be gone. A pending copy may have been dequeued for a
+ * burst not yet reported, which is any time after the last reported burst. A copy that never
+ * left is in the queue unless congestion may have refused it.
  */
+static ps_t dequeue_lead(int p)
+{
+    return (allowance(p) + 1) * byte_ps(p) + GATE_LAG_HI;
+}
+
 static int queued_at(int p, int cls, ps_t t)
 {
     int q, sure = 0, maybe = 0, k;
+    ps_t lead = dequeue_lead(p), line = m.nwire[p] ? m.wire[p][m.nwire[p] - 1].t_end : 0;
 
     for (q = 0; q < m.qlen[p]; q++) {
         const copy_t *c = &m.copies[m.queue[p][q]];
@@ -2582,7 +2590,8 @@ static int queued_at(int p, int cls, ps_t t)
         if (out != PS_NEVER_END && out <= t)
             continue;
         if (c->t_ready + m.end_window <= t && c->required && c->nvar == 1 &&
-            c->state != CP_SKIPPED)
+            c->state != CP_SKIPPED && (out == PS_NEVER_END || t < out - lead) &&
+            (c->state != CP_PENDING || t < line - lead))
             sure = 1;
         else
             maybe = 1;
@@ -2645,7 +2654,11 @@ static int credit_at(int p, int cls, ps_t t, long double *lo, long double *hi)
         const copy_t *cp = &m.copies[m.queue[p][q]];
         ADD_PT(cp->t_ready);
         ADD_PT(cp->t_ready + m.end_window);
+        if ((cp->state == CP_DELIVERED || cp->state == CP_ABANDONED) && cp->t_out != PS_NEVER)
+            ADD_PT(cp->t_out - dequeue_lead(p));
     }
+    if (m.nwire[p])
+        ADD_PT(m.wire[p][m.nwire[p] - 1].t_end - dequeue_lead(p));
     for (k = 0; k < m.ntx[p]; k++)
         ADD_PT(m.txh[p][k].t_start);
     if (s->nrun) {
@@ -5583,6 +5596,8 @@ static unsigned sched_read(int p, int off, ps_t t, unsigned value, unsigned *mas
             lo = -(long double)tl_at(&s->cbs_lo[c], t) - 1.0L;
         got = (long double)(int)value / 4096.0L;
         if (got < lo - 1.5L || got > hi + 1.5L) {
+            printf("icn_model: port %d class %d credit %.1Lf bits at %lld ps, bounds %.1Lf to "
+                   "%.1Lf\n", p, c, got, t, lo, hi);
             *mask = ~0u;
             return (unsigned)(int)(lo * 4096.0L);
         }
@@ -6788,11 +6803,39 @@ static ps_t line_ready(int port, const frame_t *f, int cls, int path, ps_t t_sta
     return t_ok;
 }
 
+/*
+ * Latest first preamble byte of the copies of class cls queued at port ahead of c, after which
+ * c is surely the head of its queue. PS_NEVER_END while one of them is unsent.
+ */
+static ps_t ahead_in_class(int port, const copy_t *c, int cls)
+{
+    ps_t last = PS_NEVER;
+    int q, k;
+
+    for (q = 0; q < m.qlen[port]; q++) {
+        const copy_t *o = &m.copies[m.queue[port][q]];
+        int hit = 0;
+        if (o == c)
+            break;
+        if (o->refused || o->state == CP_SKIPPED || o->t_ready > c->t_ready)
+            continue;
+        for (k = 0; k < o->nvar; k++)
+            hit |= o->var[k].cls == cls;
+        if (!hit)
+            continue;
+        if (o->state == CP_PENDING || o->t_out == PS_NEVER)
+            return PS_NEVER_END;
+        if (o->t_out > last)
+            last = o->t_out;
+    }
+    return last;
+}
+
 /* Line timing of a delivered copy: store and forward, latency and strict priority */
 static int check_timing(int port, const copy_t *c, const frame_t *f, int cls, int path,
                         ps_t t_start)
 {
-    ps_t t_ok, lead = PICK_LEAD;
+    ps_t t_ok, lead = PICK_LEAD, ahead_out;
     int i;
 
     if (t_start < f->t_end) {
@@ -6804,8 +6847,11 @@ static int check_timing(int port, const copy_t *c, const frame_t *f, int cls, in
     /* The frame was offered at its choice, at most the start allowance before its start */
     if (!may_start(port, cls, f->len, path, t_start - (allowance(port) + 1) * byte_ps(port) -
                    GATE_LAG_HI, t_start)) {
+        long double lo, hi;
+        credit_at(port, cls, t_start, &lo, &hi);
         fail("tx port %d: frame %d of class %d starts at %lld ps with its gate closed, not "
-             "fitting before the close, or without credit", port, c->frame, cls, t_start);
+             "fitting before the close, or without credit (%.1Lf to %.1Lf bits)", port, c->frame,
+             cls, t_start, lo, hi);
         return ICN_ERR;
     }
 
@@ -6821,8 +6867,10 @@ static int check_timing(int port, const copy_t *c, const frame_t *f, int cls, in
     /*
      * A port picks its next frame no earlier than 2 us before that frame's start on the wire,
      * the end of the previous gap. A lower class frame is therefore wrong only if this copy was
-     * surely enqueued before the earliest such pick, on the same path, and could go.
+     * surely enqueued before the earliest such pick, on the same path, and could go. Only the
+     * head of the class's queue is offered, so the copy must also have been the head then.
      */
+    ahead_out = ahead_in_class(port, c, cls);
     for (i = m.ntx[port] - 1; i >= 0; i--) {
         const tx_rec *r = &m.txh[port][i];
         ps_t t1 = r->t_start - lead - m.mm_window;
@@ -6838,6 +6886,8 @@ static int check_timing(int port, const copy_t *c, const frame_t *f, int cls, in
         if (paths != 1 << r->path)
             continue;
         if (held_by_verify(port, cls, f->len, t1, r->t_start))
+            continue;
+        if (ahead_out > t1)
             continue;
         if (!surely_offered(port, cls, f->len, path, t1, r->t_start))
             continue;
@@ -7184,12 +7234,47 @@ static ps_t express_ready_late(const frame_t *f)
 }
 
 /*
- * From when an express frame surely waits for a cut: it is ready, its gate is open, it fits
- * before the close and its shaper allows it. PS_NEVER when that is not known.
+ * When the express path could take a frame again after the last express burst that started
+ * before t: the last byte of that frame on a trunk, its whole gap on a spur.
  */
-static ps_t express_waits_from(int p, int cls, const frame_t *f)
+static ps_t express_free_before(int p, ps_t t)
 {
-    return eligible_from(p, cls, f->len, PATH_EXPRESS, express_ready_late(f));
+    int i;
+
+    for (i = m.nwire[p] - 1; i >= 0; i--) {
+        const burst_t *b = &m.wire[p][i];
+        if (b->t_start >= t || (b->kind != BURST_EXPRESS && b->kind != BURST_CUT))
+            continue;
+        return b->t_end + (p < TRUNK_BASE ? 12 * byte_ps(p) : 0);
+    }
+    return 0;
+}
+
+/*
+ * From when an express frame surely waits for a cut of the preemptable mPacket that started
+ * at t_burst: it is ready, its gate is open, it fits before the close and its shaper allows
+ * it. An express frame still on the wire keeps the express path closed, so the waiting frame
+ * is offered only after that, and its gate and fit are judged from then. PS_NEVER when that is
+ * not known.
+ */
+static ps_t express_waits_from(int p, int cls, const frame_t *f, ps_t t_burst)
+{
+    ps_t from = express_ready_late(f), free = express_free_before(p, t_burst);
+
+    return eligible_from(p, cls, f->len, PATH_EXPRESS, free > from ? free : from);
+}
+
+/*
+ * Bytes of the preemptable mPacket whose data started at data_start that may go out before an
+ * express frame waiting from waits is ready at the merge sublayer. When the wait starts at
+ * an event rather than at the frame's arrival, the reader's choice and start-up come on top,
+ * which the start allowance covers.
+ */
+static long long express_wait_bytes(int p, const frame_t *f, ps_t waits, ps_t data_start)
+{
+    long long sent = (waits - data_start) / byte_ps(p) + 1;
+
+    return waits > express_ready_late(f) ? sent + allowance(p) : sent;
 }
 
 /*
@@ -7200,7 +7285,7 @@ static ps_t express_waits_from(int p, int cls, const frame_t *f)
 static int mm_check_express(int p, const copy_t *c, const frame_t *f, int cls, ps_t ts)
 {
     mm_tx *x = &m.mtx[p];
-    ps_t bt = byte_ps(p), t1 = ts - PICK_LEAD - m.mm_window;
+    ps_t t1 = ts - PICK_LEAD - m.mm_window;
     int pre = class_preemptable(p, cls, t1, ts), r = ICN_OK, lo, hi;
 
     if (pre == 1 && mm_active(p, t1, ts) == 1) {
@@ -7216,7 +7301,7 @@ static int mm_check_express(int p, const copy_t *c, const frame_t *f, int cls, p
     }
 
     if (x->need_cause) {
-        ps_t waits = express_waits_from(p, cls, f);
+        ps_t waits = express_waits_from(p, cls, f, x->cut_data_start);
         x->need_cause = 0;
         frag_size_at_start(p, x->cut_start, &lo, &hi);
         if (f->t_end > x->cut_end) {
@@ -7224,19 +7309,22 @@ static int mm_check_express(int p, const copy_t *c, const frame_t *f, int cls, p
                  p, x->cut_end, c->frame);
             r = ICN_ERR;
         } else if (waits != PS_NEVER) {
-            long long sent = (waits - x->cut_data_start) / bt + 1;
+            long long sent = express_wait_bytes(p, f, waits, x->cut_data_start);
             long long need = sent > min_frag(hi) ? sent : min_frag(hi);
             if (x->cut_bytes > need + 1) {
                 fail("tx port %d: fragment of %d data bytes cut at %lld ps, express frame %d "
-                     "was waiting from byte %lld", p, x->cut_bytes, x->cut_end, c->frame, need);
+                     "was waiting from byte %lld (%lld ps)", p, x->cut_bytes, x->cut_end,
+                     c->frame, need, waits);
                 r = ICN_ERR;
             }
         }
     } else if (x->final_valid && express_ready_late(f) < x->final_end &&
-               express_waits_from(p, cls, f) != PS_NEVER &&
-               express_waits_from(p, cls, f) < x->final_end) {
+               express_waits_from(p, cls, f, x->final_data_start) != PS_NEVER &&
+               express_waits_from(p, cls, f, x->final_data_start) < x->final_end) {
         /* The last preemptable mPacket went on whole although this frame was waiting */
-        long long sent = (express_waits_from(p, cls, f) - x->final_data_start) / bt + 1;
+        long long sent = express_wait_bytes(p, f, express_waits_from(p, cls, f,
+                                                                     x->final_data_start),
+                                            x->final_data_start);
         long long first = sent + 1;
 
         add_frag_span(p, x->final_data_start - burst_max(p), x->final_end, &lo, &hi);

@@ -1845,6 +1845,68 @@ static void test_gate_hold(void)
     }
 }
 
+/* Egress copy of a tagged frame on a port that untags it */
+static void untag(const unsigned char *in, int len, unsigned char *out)
+{
+    memcpy(out, in, 12);
+    memcpy(out + 12, in + 16, len - 16);
+    fcs(out, len - 4);
+}
+
+/*
+ * Trunk 12 with preemption active, class 0 preemptable and class 7 closed from 44 to 64 us
+ * of every 100 us cycle. Express frame X1 cuts P and is on the wire until 1041.124 us, so the
+ * express path can pick X2 only after that. A 300-byte X2 no longer fits before the close by
+ * then, so P's continuation may go whole and X2 waits for the opening. A 64-byte X2 still
+ * fits and should have cut the continuation.
+ */
+static const unsigned express_close[] = { 0, 0xff, 44000, 0, 0x7f, 20000, 0, 0xff, 36000 };
+
+static void test_gate_express_busy(void)
+{
+    unsigned char p[1500], x1[600], x1_out[596], x2[300], x2_out[296], buf[1600];
+    long long s, x1_start;
+    int n, variant;
+
+    frame(p, BCAST, MAC_A, 1500, 130);
+    tagged(x1, BCAST, MAC_B, 7, 1, 600, 131);
+    untag(x1, 600, x1_out);
+    for (variant = 0; variant < 2; variant++) {
+        start(12, 2);
+        vlan(1, (1 << 12) | (1 << 13), 0x7fff, 1);
+        wr(PORT_MM_CTRL(12), 0x00030a03);
+        wr(PORT_PREEMPT(12), 0x01);
+        ptp_align();
+        gate_list(12, express_close, 3, 100000, 1000000);
+        rx_at(13, p, 1500, 1030 * US);
+        rx_at(13, x1, 600, 1036 * US);
+        if (variant == 0) {
+            tagged(x2, BCAST, MAC_C, 7, 1, 300, 132);
+            untag(x2, 300, x2_out);
+            rx_at(13, x2, 300, 1038600000LL);
+        } else {
+            express_pair(x2, x2_out, MAC_C, 133);
+            rx_at(13, x2, 64, 1038600000LL);
+        }
+
+        s = 1030 * US + 500000;
+        n = frag(buf, -1, p, 700, 0);
+        CHECK(txm(12, SMD_S[0], buf, n, 7, s) == 0, "P cut for X1 after 700 bytes");
+        x1_start = txm_end + 12 * TRUNK_BYTE;
+        CHECK(txe(12, x1_out, 596, x1_start) == 0, "X1 between the fragments");
+        n = frag(buf, SMD_S[0], p + 700, 800, 1);
+        CHECK(txm(12, SMD_C[0], buf, n, 6, line_free[12] + 12 * TRUNK_BYTE) == 0,
+              "continuation sent whole");
+        if (variant == 0) {
+            CHECK(txe(12, x2_out, 296, 1064 * US + 500000) == 0, "X2 at the opening");
+            CHECK(icn_model_report("") == 0, "clean");
+        } else {
+            CHECK(txe(12, x2_out, 64, line_free[12] + 12 * TRUNK_BYTE) != 0,
+                  "continuation should have been cut for X2");
+        }
+    }
+}
+
 /*
  * Trunk 12 with class 7 open only in the first 200 us of each 500 us cycle. A class 0 frame
  * that starts 0.8 us before class 7 closes may have been chosen when the waiting class 7 frame
@@ -1878,6 +1940,32 @@ static void test_gate_inversion(void)
             CHECK(icn_model_report("") == 0, "clean");
         }
     }
+}
+
+/*
+ * Only the head of a class's queue is offered. A 1,500-byte class 7 frame that no longer fits
+ * before 1.2 ms holds back the 64-byte class 7 frame behind it, so a class 0 frame may go at
+ * 1.197 ms although the short frame alone would have fitted.
+ */
+static void test_gate_head_of_line(void)
+{
+    unsigned char a[64], l[1500], l_out[1496], x[64], x_out[64];
+
+    frame(a, BCAST, MAC_A, 64, 142);
+    tagged(l, BCAST, MAC_B, 7, 1, 1500, 143);
+    untag(l, 1500, l_out);
+    express_pair(x, x_out, MAC_C, 144);
+    start(12, 2);
+    vlan(1, (1 << 12) | (1 << 13), 0x7fff, 1);
+    ptp_align();
+    gate_list(12, seven_first, 2, 500000, 1000000);
+    rx_at(13, l, 1500, 1190 * US);
+    rx_at(13, x, 64, 1190 * US + 700000);
+    rx_at(13, a, 64, 1196 * US);
+    CHECK(tx(12, a, 64, 1197 * US) == 0, "class 0 frame");
+    CHECK(tx(12, l_out, 1496, 1500 * US + 100000) == 0, "long class 7 frame in the next window");
+    CHECK(tx(12, x_out, 64, line_free[12] + 12 * TRUNK_BYTE) == 0, "short class 7 frame behind it");
+    CHECK(icn_model_report("") == 0, "clean");
 }
 
 /*
@@ -1922,6 +2010,43 @@ static void test_gate_hold_swap(void)
             break;
         }
     }
+}
+
+/*
+ * Class 6 of trunk 12 shaped to 100 Mb/s banks about 800 bits behind a class 7 frame. Its
+ * only frame then leaves the queue at its dequeue, which sets the credit to 0 before the
+ * preamble, so the frame's spend of about 7,258 bits is taken from 0.
+ */
+static void test_cbs_dequeue(void)
+{
+    unsigned char a[1000], c[1000];
+    long long tc, t_end_c, t_start_a, t_end_a;
+
+    tagged(c, BCAST, MAC_A, 7, 1, 1000, 122);
+    tagged(a, BCAST, MAC_A, 6, 1, 1000, 123);
+    start(12, 2);
+    vlan(1, (1 << 12) | (1 << 13), 0, 1);
+    wr(GATE(12, CBS_IDLE_SLOPE(6)), 262144);
+    wr(GATE(12, CBS_SEND_SLOPE(6)), 2359296);
+    wr(GATE(12, CBS_HI_CREDIT(6)), 100000);
+    wr(GATE(12, CBS_LO_CREDIT(6)), 100000);
+    wr(GATE(12, CBS_ENABLE), 1 << 6);
+    now += 10 * US;
+    tc = rx(13, c, 1000, 0);
+    now = tc - 1000 * TRUNK_BYTE;
+    rx(13, a, 1000, 0);
+    CHECK(tx(12, c, 1000, tc + 500000) == 0, "class 7 frame first");
+    t_end_c = tc + 500000 + 1008 * TRUNK_BYTE;
+    t_start_a = t_end_c + 12 * TRUNK_BYTE + 200000;
+    CHECK(tx(12, a, 1000, t_start_a) == 0, "class 6 frame after it");
+    t_end_a = t_start_a + 1008 * TRUNK_BYTE;
+
+    now = t_end_a + 1000;
+    CHECK(icn_model_reg_read(GATE(12, CBS_CREDIT(6)), (unsigned)(-7258 * 4096), 0, now) == 0,
+          "spend taken from 0 after the dequeue");
+    CHECK(icn_model_reg_read(GATE(12, CBS_CREDIT(6)), (unsigned)(-5000 * 4096), 0, now) != 0,
+          "credit kept from before the dequeue");
+    CHECK(icn_model_reg_read(GATE(12, CBS_CREDIT(6)), 0, 0, now) != 0, "credit is not 0");
 }
 
 /* Class 6 of trunk 12 shaped to 100 Mb/s: the second of two 1,000-byte frames waits for credit */
@@ -2873,9 +2998,12 @@ int main(void)
     test_max_sdu();
     test_gate_list();
     test_gate_hold();
+    test_gate_express_busy();
     test_gate_hold_swap();
     test_gate_inversion();
+    test_gate_head_of_line();
     test_cbs();
+    test_cbs_dequeue();
     test_timestamps();
     test_timestamp_order();
     test_frer_recovery();
