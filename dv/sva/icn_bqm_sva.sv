@@ -477,3 +477,22 @@ bind icn_bqm icn_bqm_sva #(
     .rd_fi_rvalid(rd_fi_rvalid),
     .fe_fi_rvalid(fe_fi_rvalid)
 );
+
+// release and dequeue picks of the queue manager
+bind icn_bqm_qm_issue icn_bqm_pick_wait_sva #(
+    .N(ICN_NUM_READERS + 1)
+) u_rel_wait_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .req  ({frel_valid, rel_slot_valid_q}),
+    .gnt  (rel_taken)
+);
+
+bind icn_bqm_qm_issue icn_bqm_pick_wait_sva #(
+    .N(ICN_NUM_READERS)
+) u_deq_wait_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .req  (deq_slot_valid_q),
+    .gnt  (deq_taken)
+);

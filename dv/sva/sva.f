@@ -5,6 +5,7 @@ dv/sva/icn_spur_port_sva.sv
 dv/sva/icn_trunk_port_sva.sv
 dv/sva/icn_bqm_writer_sva.sv
 dv/sva/icn_bqm_reader_sva.sv
+dv/sva/icn_bqm_pick_sva.sv
 dv/sva/icn_bqm_sva.sv
 dv/sva/icn_fwd_sva.sv
 dv/sva/icn_fe_sva.sv

@@ -1,6 +1,8 @@
 // Registered request pick: the winner is chosen a cycle ahead and granted with its live request.
 // The next pick leaves out the current one, so it never waits for the grant, and a requester is
-// served at most every other cycle.
+// served at most every other cycle. A pick that still requests but is not granted, because of
+// hold or a low enable, is kept until it is granted. Dropping it would let the pointer pass over
+// it, and a client can then starve when the hold comes every other cycle.
 
 module icn_bqm_pick #(
     parameter N = 4
@@ -15,6 +17,7 @@ module icn_bqm_pick #(
 );
 
   wire [N-1:0] pick_next;
+  wire         pick_wait = |(pick_q & req) && !(enable && !hold);
 
   assign gnt = pick_q & req & {N{enable && !hold}};
 
@@ -30,7 +33,7 @@ module icn_bqm_pick #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) pick_q <= {N{1'b0}};
-    else pick_q <= pick_next;
+    else if (!pick_wait) pick_q <= pick_next;
   end
 
 endmodule

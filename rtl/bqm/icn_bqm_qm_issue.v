@@ -236,7 +236,8 @@ module icn_bqm_qm_issue (
   wire          cand_free = free_hold_q;
 
   // Releases: reader slots in bits 28:0, flush FIFO in bit 29, picked a cycle ahead. A picked
-  // release always issues, so the next pick leaves it out.
+  // release issues in the next enabled cycle, so the next pick leaves it out, and it is kept
+  // while enable is low.
   wire [  NR:0] rel_req = {frel_valid, rel_slot_valid_q};
   wire [  NR:0] rel_next;
   wire [  NR:0] rel_taken;
@@ -263,8 +264,9 @@ module icn_bqm_qm_issue (
       .out (rel_cell)
   );
 
-  // Dequeues, picked a cycle ahead from the waiting slots. A pick whose queue is busy waits,
-  // and the next pick leaves it out so that another slot gets a try.
+  // Dequeues, picked a cycle ahead from the waiting slots. A pick that does not issue, because
+  // its queue is busy or another operation goes first, is kept until it issues. A queue is busy
+  // for at most three cycles, and moving on would let the pointer pass over the slot.
   reg [NR-1:0] deq_pick_q;
   reg [ICN_PORT_W-1:0] deq_port_q;
   reg [ICN_CLIENT_W-1:0] deq_client_q;
@@ -398,6 +400,10 @@ module icn_bqm_qm_issue (
   wire issue_flush = enable && !cand_rel && !cand_enq_free && !cand_enq && !cand_free
       && !cand_deq && cand_flush;
 
+  // picks that wait for their issue
+  wire rel_wait = cand_rel && !issue_rel;
+  wire deq_wait = |(deq_pick_q & deq_slot_valid_q) && !issue_deq;
+
   assign rel_taken   = issue_rel ? rel_pick_q : {(NR + 1) {1'b0}};
   assign deq_taken   = issue_deq ? deq_pick_q : {NR{1'b0}};
   assign desc_pop    = issue_enq;
@@ -514,11 +520,14 @@ module icn_bqm_qm_issue (
       flush_pick_q       <= flush_next;
       flush_pick_valid_q <= |flush_port_any;
       flush_pick_queue_q <= {flush_next_port, flush_next_class};
-      rel_pick_q         <= rel_next;
-      deq_pick_q         <= deq_next;
-      deq_port_q         <= deq_next_port;
-      deq_client_q       <= deq_next_client;
-      deq_class_q        <= deq_next_class;
+      if (!rel_wait) rel_pick_q <= rel_next;
+
+      if (!deq_wait) begin
+        deq_pick_q   <= deq_next;
+        deq_port_q   <= deq_next_port;
+        deq_client_q <= deq_next_client;
+        deq_class_q  <= deq_next_class;
+      end
     end
   end
 

@@ -20,5 +20,6 @@ rtl/bqm/icn_bqm_qm.v
 rtl/bqm/icn_bqm_admit.v
 rtl/bqm/icn_bqm_regs.v
 rtl/bqm/icn_bqm.v
+dv/sva/icn_bqm_pick_sva.sv
 dv/sva/icn_bqm_sva.sv
 dv/unit/bqm/tb_bqm.sv
