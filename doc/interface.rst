@@ -1003,6 +1003,12 @@ reads 0 from this edge on. The transmit FIFO then still finishes its own reset h
 eight transmit clock cycles (some 80 ns on a trunk and 3.4 us on a spur), and a frame forwarded
 in that time waits in the port until the FIFO is ready.
 
+The handshake needs the transmit clock. When the FIFO has not left its reset 64 nominal transmit
+clock cycles after the third edge (10,240 core cycles, 25.6 us, on a spur and 205 core cycles,
+512 ns, on a trunk), for example because the PHY is still in reset or its clock is stopped, the
+port is down again until the FIFO has left its reset. A frame waiting in the port is then
+dropped and counted as ``PORT_DOWN`` at the egress port, and ``PORT_STATUS`` bit 3 is set again.
+
 Each line FIFO half stays in reset until both of its halves are out of reset, so no entry is
 written into a FIFO whose other side is in reset. The write half sees a reset of the read half a
 few cycles of its own clock late, and entries it pushes in that window are discarded and never

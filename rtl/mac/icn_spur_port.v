@@ -602,7 +602,9 @@ module icn_spur_port #(
   );
 
   // Line reset release. The scheduler still sees the port closed until the FIFO runs.
-  icn_tx_release u_tx_release (
+  icn_tx_release #(
+      .RECOVER_CYCLES(10240)
+  ) u_tx_release (
       .clk          (clk_core),
       .rst_n        (rst_core_n),
       .init_done    (init_done),

@@ -546,7 +546,9 @@ module icn_trunk_port #(
   );
 
   // Line reset release, as on a spur. The scheduler sees the port closed until the FIFO runs.
-  icn_tx_release u_tx_release (
+  icn_tx_release #(
+      .RECOVER_CYCLES(205)
+  ) u_tx_release (
       .clk          (clk_core),
       .rst_n        (rst_core_n),
       .init_done    (init_done),

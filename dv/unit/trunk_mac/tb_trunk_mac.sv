@@ -42,6 +42,7 @@ module tb_trunk_mac;
   logic        clk_core = 1'b0;
   logic        gmii_rx_clk = 1'b0;
   logic        gmii_tx_clk = 1'b0;
+  bit          tx_clk_run = 1'b1;
 
   // resets start high so that their fall resets the random initial state
   logic        rst_core_n = 1'b1;
@@ -125,7 +126,10 @@ module tb_trunk_mac;
 
   initial begin
     #(2.71);
-    forever #(TX_HALF) gmii_tx_clk = ~gmii_tx_clk;
+    forever begin
+      #(TX_HALF);
+      if (tx_clk_run) gmii_tx_clk = ~gmii_tx_clk;
+    end
   end
 
   icn_trunk_port #(
@@ -466,6 +470,9 @@ module tb_trunk_mac;
   end
 
   // stall_at: byte index before which valid drops for stall_ns
+  // set when a stream driven in the background has been taken
+  bit tx_drive_done;
+
   task automatic tx_drive(bytes_t d, bit fcs_gen, int stall_at = -1, real stall_ns = 0.0);
     @(posedge clk_core);
     for (int i = 0; i < d.size(); i++) begin
@@ -1076,6 +1083,46 @@ module tb_trunk_mac;
     mib_expect(MIB_TX_FRAMES, follow.size());
     mib_count_check(MIB_PORT_DOWN, "offer right after the transmit reset release");
     mib_count_check(MIB_TX_FRAMES, "offer right after the transmit reset release");
+
+    // Transmit reset released while the PHY runs no transmit clock. The port reads up for the
+    // recover window of 64 line clocks (205 core cycles), then down until the clock is back and
+    // the FIFO has left its reset. A frame offered in the window is dropped as PORT_DOWN.
+    core_cycles(100);
+    @(negedge gmii_tx_clk);
+    tx_clk_run = 1'b0;
+    rst_tx_n   = 1'b0;
+    #(2000);
+    rst_tx_n = 1'b1;
+    released = $realtime;
+    core_cycles(4);
+    if (sts_port_down) fail("clock stopped: port not up after the transmit reset release");
+    follow = good_frame(64);
+    tx_drive_done = 1'b0;
+    fork
+      begin
+        tx_drive(follow, 1'b0);
+        tx_drive_done = 1'b1;
+      end
+    join_none
+    for (int i = 0; i < 4000 && !sts_port_down; i++) @(posedge clk_core);
+    if (!sts_port_down) fail("clock stopped: port still up 10 us after the transmit reset release");
+    $display("clock stopped: port up for %0.1f ns after the release", $realtime - released);
+    if ($realtime - released < 510.0 || $realtime - released > 540.0)
+      fail("clock stopped: recover window not 205 core cycles");
+    if (!sts_tx_in_reset) fail("clock stopped: not shown in reset after the recover window");
+    mib_expect(MIB_PORT_DOWN);
+    wait (tx_drive_done);
+    tx_drive(good_frame(64), 1'b0);
+    mib_expect(MIB_PORT_DOWN);
+    mib_count_check(MIB_PORT_DOWN, "frames offered with the transmit clock stopped");
+    if (!sts_port_down) fail("clock stopped: port came up without the transmit clock");
+    tx_expect_none("transmit reset with the clock stopped");
+    tx_clk_run = 1'b1;
+    for (int i = 0; i < 4000 && sts_port_down; i++) @(posedge clk_core);
+    if (sts_port_down) fail("clock back: port still down");
+    tx_send(good_frame(64), 1'b0, "after a transmit reset with the clock stopped");
+    mib_count_check(MIB_PORT_DOWN, "transmit reset with the clock stopped");
+    mib_count_check(MIB_TX_FRAMES, "transmit reset with the clock stopped");
 
     // Transmit reset in the gap after a frame that went out whole. Well into the gap the
     // frame counts as sent. Right at its end it is counted exactly once, as sent or dropped.
