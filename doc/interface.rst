@@ -878,6 +878,13 @@ A write of ``FRER_CTRL`` restarts the function: TakeAny is set, the history clea
 loaded with their periods. It counts no reset. Writes of the function's other configuration
 registers take effect from its next operation without a restart.
 
+A write of ``FRER_RESET_MSEC`` loads the reset timer with the new value, as a passed frame
+would, and a write of ``FRER_LATENT_PERIOD`` loads both latent timers with their new periods.
+The timers then count from the write. For example, a function that runs with
+``frerSeqRcvyResetMSec`` 0 and gets a write of 20 resets at the 20th tick after the write
+unless a frame passes first, and a test period written as 100 tests first at the 100th tick
+after the write.
+
 R-TAG editing
 ~~~~~~~~~~~~~
 

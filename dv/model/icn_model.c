@@ -4272,6 +4272,7 @@ static void frer_write_op(frer_branch *b, const frer_event *e)
         break;
     case 0x104:
         b->reset_msec = e->value & 0xffff;
+        timer_load(b, e);
         break;
     case 0x118:
         b->gen = (int)(e->value & 0xffff);

@@ -259,6 +259,8 @@ module icn_frer_pipe (
 
   wire        wr_ctrl = op_write && (s2_reg_q == ICN_FRER_WIN_CTRL);
   wire        restart = op_init || wr_ctrl;
+  wire        wr_reset_msec = op_write && (s2_reg_q == ICN_FRER_WIN_RESET_MSEC);
+  wire        wr_lat_period = op_write && (s2_reg_q == ICN_FRER_WIN_LAT_PERIOD);
 
   // Vector recovery
   wire v_tagless, v_untagged, v_first, v_rogue, v_dup, v_late, v_fresh;
@@ -398,11 +400,14 @@ module icn_frer_pipe (
     st_new[ICN_FRER_S_RECOV_LSB+:16]   = rec_reset ? 16'hFFFF : ((c_first || c_fresh) ? s2_seq_q : t_recov);
     st_new[ICN_FRER_S_HIST_LSB+:32]    = rec_reset ? 32'd0 : h_history;
     st_new[ICN_FRER_S_FILL_LSB+:6]     = rec_reset ? 6'd0 : h_fill;
-    st_new[ICN_FRER_S_REMAIN_LSB+:16]  = restart ? 16'd0 : m_remain;
+    st_new[ICN_FRER_S_REMAIN_LSB+:16]  = restart ? 16'd0 :
+        (wr_reset_msec ? s2_wdata_q[15:0] : m_remain);
     st_new[ICN_FRER_S_GEN_LSB+:16]     = g_gen;
     st_new[ICN_FRER_S_DIFF_LSB+:32]    = l_diff;
-    st_new[ICN_FRER_S_TEST_LSB+:16]    = op_init ? 16'd0 : (wr_ctrl ? c_lperiod : m_test);
-    st_new[ICN_FRER_S_LRST_LSB+:16]    = op_init ? 16'd0 : (wr_ctrl ? c_lreset : m_lrst);
+    st_new[ICN_FRER_S_TEST_LSB+:16]    = op_init ? 16'd0 : (wr_ctrl ? c_lperiod :
+        (wr_lat_period ? s2_wdata_q[15:0] : m_test));
+    st_new[ICN_FRER_S_LRST_LSB+:16]    = op_init ? 16'd0 : (wr_ctrl ? c_lreset :
+        (wr_lat_period ? s2_wdata_q[31:16] : m_lrst));
   end
 
   // New configuration word

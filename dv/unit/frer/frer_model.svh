@@ -244,11 +244,16 @@ class frer_fn_model;
         paths = d[18:16];
         restart();
       end
-      1: reset_msec = d[15:0];
+      1: begin
+        reset_msec = d[15:0];
+        remaining  = d[15:0];
+      end
       2: ldiff = d[15:0];
       3: begin
-        lperiod = d[15:0];
-        lreset  = d[31:16];
+        lperiod  = d[15:0];
+        lreset   = d[31:16];
+        test_rem = lperiod;
+        lrst_rem = lreset;
       end
       6: gen = d[15:0];
       7: begin

@@ -449,6 +449,51 @@ task automatic test_latent_clear_race();
   wait_quiet();
 endtask
 
+// Timer registers written on a live function restart their timers with the new value
+task automatic test_timer_write();
+  int fn = 30;
+  int first;
+  $display("timer registers written on a live function");
+  setup(fn, MODE_RCVY, 4, 2, 0);
+  wait_quiet();
+  void'(add_frame(fn, 1, 700));
+  wait_quiet();
+  select(fn);
+  write(12'h104, 3);
+  wait_quiet();
+  ticks_and_wait(2);
+  select(fn);
+  read(12'h110);
+  wait_regs();
+  check(!last_read[16], "reset within two ticks of a FRER_RESET_MSEC write of 3");
+  ticks_and_wait(1);
+  select(fn);
+  read(12'h110);
+  wait_regs();
+  check(last_read[16], "no reset at the third tick after a FRER_RESET_MSEC write of 3");
+  first = add_frame(fn, 1, 9000);
+  wait_quiet();
+  check(result_log[first].pass, "no fresh start after the reset");
+  check_counts(fn);
+
+  // latent error test period written after the restart, with one path silent
+  fn = 31;
+  setup(fn, MODE_RCVY, 8, 2, 0, 0, 0, 1, 3, 0, 0);
+  wait_quiet();
+  for (int n = 0; n < 10; n++) void'(add_frame(fn, 1, n));
+  wait_quiet();
+  select(fn);
+  write(12'h10C, 32'd2);
+  wait_quiet();
+  ticks_and_wait(1);
+  check(!m_latent[fn], "latent error test on the first tick after a FRER_LATENT_PERIOD write of 2");
+  ticks_and_wait(1);
+  check(m_latent[fn], "no latent error test at the second tick after a FRER_LATENT_PERIOD write");
+  write(12'h010, 32'd1 << (fn % 32));
+  wait_regs();
+  check_counts(fn);
+endtask
+
 task automatic run_tests();
   test_registers();
   test_wrap();
@@ -462,6 +507,7 @@ task automatic run_tests();
   test_individual();
   test_count_race();
   test_latent_clear_race();
+  test_timer_write();
   test_random();
   test_full_rate();
 endtask
