@@ -134,10 +134,11 @@ module icn_bqm_reader_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       tx_in_frame_q |-> (tx_len == $past(tx_len)));
 
-  // the wire length is a legal frame length
+  // the wire length is a legal frame length, up to 1,522 bytes with a VLAN tag and an R-TAG
+  // inserted on top
   a_tx_len_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_valid |-> (tx_len >= 11'd64) && (tx_len <= 11'd1526));
+      tx_valid |-> (tx_len >= 11'd64) && (tx_len <= 11'd1532));
 
 endmodule
 

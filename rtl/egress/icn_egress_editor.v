@@ -57,7 +57,6 @@ module icn_egress_editor #(
   localparam [ICN_LEN_W-1:0] VID_BYTE = 11'd15;
   localparam [ICN_LEN_W-1:0] FCS_BYTES = 11'd4;
   localparam [ICN_LEN_W-1:0] TAG_BYTES = 11'd4;
-  localparam [ICN_LEN_W-1:0] MIN_FRAME = ICN_FRAME_MIN;
   localparam OUT_W = ICN_LEN_W + 8 + 1 + 1 + 1 + ICN_PORT_W;
 
   // Header fields
@@ -91,14 +90,13 @@ module icn_egress_editor #(
   reg [ICN_PORT_W-1:0] ed_inport_q;
   reg [ICN_LEN_W-1:0] ed_wire_len_q;
 
-  // Length on the wire, DA to FCS: a tag adds 4 bytes, a removed tag takes 4 away and the MAC
-  // pads the frame to 64, and a rewrite keeps the length
-  wire [ICN_LEN_W-1:0] ed_len_short = frame_len - TAG_BYTES;
+  // Length DA to FCS: a tag adds 4 bytes, a removed tag takes 4 away and a rewrite keeps the
+  // length. We leave the padding to 64 bytes to the R-TAG stage behind, so that a frame that
+  // loses its tag and gains an R-TAG is not padded twice.
   reg [ICN_LEN_W-1:0] ed_start_wire_len;
   always @(*) begin
     if (ed_start_mode == MODE_INSERT) ed_start_wire_len = frame_len + TAG_BYTES;
-    else if (ed_start_mode == MODE_REMOVE)
-      ed_start_wire_len = (ed_len_short < MIN_FRAME) ? MIN_FRAME : ed_len_short;
+    else if (ed_start_mode == MODE_REMOVE) ed_start_wire_len = frame_len - TAG_BYTES;
     else ed_start_wire_len = frame_len;
   end
 

@@ -66,10 +66,12 @@ module icn_frer_rtag_edit (
   reg [           2:0] rt_ins_q;
   reg [ICN_LEN_W-1:0]  rt_len_q;
 
-  // Length on the wire, DA to FCS, after the edit and the MAC's padding
-  wire [ICN_LEN_W-1:0] rt_len_short = in_len - RTAG_BYTES;
+  // Length on the wire, DA to FCS, after the edit and the MAC's padding. The VLAN editor hands
+  // on its length unpadded, so a frame that loses its tag and gains an R-TAG is padded once,
+  // here. An inserted R-TAG always gives 64 bytes or more.
+  wire [ICN_LEN_W-1:0] rt_len_edited = edit_remove ? in_len - RTAG_BYTES : in_len;
   wire [ICN_LEN_W-1:0] rt_new_len = edit_insert ? in_len + RTAG_BYTES :
-      !edit_remove ? in_len : (rt_len_short < MIN_FRAME) ? MIN_FRAME : rt_len_short;
+      (rt_len_edited < MIN_FRAME) ? MIN_FRAME : rt_len_edited;
 
   // Byte queue
   wire                 rt_q_push;

@@ -95,11 +95,14 @@ module rtag_edit_check (
   // build one frame, its settings and the expected output
   task automatic make_frame();
     out_frame_t e;
-    int len = $urandom_range(0, 3) == 0 ? $urandom_range(64, 70) : $urandom_range(64, 1522);
+    bit fcs_gen = $urandom_range(0, 1);
+    int len = $urandom_range(0, 3) == 0 ? $urandom_range(56, 70) : $urandom_range(64, 1522);
     bit vlan_out = $urandom_range(0, 1);
     bit rtag_in = $urandom_range(0, 1);
     int mode = $urandom_range(0, 2);
     int p;
+    // a frame that lost its VLAN tag upstream has 60 bytes or more on the wire
+    if (!fcs_gen && len < 60) len += 4;
     in_bytes.delete();
     for (int i = 0; i < len; i++) in_bytes.push_back($urandom_range(0, 255));
     if (vlan_out) begin
@@ -119,7 +122,7 @@ module rtag_edit_check (
     edit_insert = (mode == 1) && !rtag_in;
     edit_remove = (mode == 2) && rtag_in;
     edit_seq = $urandom;
-    in_fcs_gen = $urandom_range(0, 1);
+    in_fcs_gen = fcs_gen;
     in_inport = $urandom_range(0, 14);
 
     e.b = in_bytes;
@@ -135,8 +138,8 @@ module rtag_edit_check (
     if (edit_remove) repeat (6) e.b.delete(p);
     e.fcs_gen = edit_insert || edit_remove || in_fcs_gen;
     e.inport = in_inport;
-    // the editor upstream reports its own wire length, padding included
-    in_len = (in_bytes.size() + (in_fcs_gen ? 4 : 0) < 64) ? 64 : in_bytes.size() + (in_fcs_gen ? 4 : 0);
+    // the editor upstream reports its own wire length without padding
+    in_len = in_bytes.size() + (in_fcs_gen ? 4 : 0);
     e.wire_len = in_len + (edit_insert ? 6 : 0) - (edit_remove ? 6 : 0);
     if (e.wire_len < 64) e.wire_len = 64;
     exp_q.push_back(e);

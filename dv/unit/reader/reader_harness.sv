@@ -13,7 +13,8 @@ module reader_harness #(
     parameter BUF_DELAY  = 8,
     parameter SEED       = 1,
     parameter FLUSH      = 1,
-    parameter OUTAGE     = 0
+    parameter OUTAGE     = 0,
+    parameter RTAG       = 0
 ) (
     input  wire clk,
     input  wire rst_n,
@@ -39,6 +40,7 @@ module reader_harness #(
   logic        fi_rvalid;
   logic [61:0] fi_hdr;
   logic [10:0] fi_len;
+  logic [16:0] fi_gen;
   wire         buf_req;
   wire  [14:0] buf_addr;
   wire         buf_gnt;
@@ -82,7 +84,7 @@ module reader_harness #(
       .fi_rvalid  (fi_rvalid),
       .fi_hdr     ({25'd0, fi_hdr}),
       .fi_len     (fi_len),
-      .fi_gen     (17'd0),
+      .fi_gen     (fi_gen),
       .buf_req    (buf_req),
       .buf_addr   (buf_addr),
       .buf_gnt    (buf_gnt),
@@ -104,7 +106,7 @@ module reader_harness #(
       .tx_fcs_gen (tx_fcs_gen),
       .tx_inport  (tx_inport),
       .tx_len     (tx_len),
-      .cfg_rtag_insert(1'b0),
+      .cfg_rtag_insert(RTAG != 0),
       .cfg_rtag_remove(1'b0),
       .busy       (busy)
   );
@@ -114,6 +116,9 @@ module reader_harness #(
     int          len;
     byte         data[];
     logic [61:0] hdr;
+    logic [16:0] gen;
+    bit          rtag_short;
+    bit          rtag_long;
     int          cells[];
     byte         exp[];
     bit          exp_fcs_gen;
@@ -134,6 +139,8 @@ module reader_harness #(
   int            sent;
   int            flushed;
   int            edit_count  [         5];
+  int            rtag_short;
+  int            rtag_long;
   longint        cyc;
   int            underruns;
   int            late_starts;
@@ -191,8 +198,23 @@ module reader_harness #(
         for (int n = 0; n < len; n++) q.push_back(d[n]);
       end
     endcase
-    frames[fid].exp = q;
     frames[fid].exp_fcs_gen = (kind == 1) || (kind == 2) || (kind == 3);
+
+    // R-TAG of a numbered frame, after the VLAN tag of a frame that leaves tagged
+    if (!keep && frames[fid].gen[16]) begin
+      int p = ((kind == 1) || (kind == 3) || (kind == 4 && is_tagged)) ? 16 : 12;
+      if (!frames[fid].exp_fcs_gen) repeat (4) void'(q.pop_back());
+      q.insert(p, frames[fid].gen[7:0]);
+      q.insert(p, frames[fid].gen[15:8]);
+      q.insert(p, 8'h00);
+      q.insert(p, 8'h00);
+      q.insert(p, 8'hC1);
+      q.insert(p, 8'hF1);
+      frames[fid].exp_fcs_gen = 1'b1;
+      frames[fid].rtag_short = (kind == 2) && (len < 68);
+      frames[fid].rtag_long  = (q.size() + 4 > 1526);
+    end
+    frames[fid].exp = q;
   endfunction
 
   function automatic int pick_len();
@@ -200,6 +222,9 @@ module reader_harness #(
     int r;
     r = $urandom_range(0, 5);
     if (r == 0) return edges[$urandom_range(0, 7)];
+    // short frames that may lose a tag, and long ones that may reach 1,532 bytes with an R-TAG
+    if (RTAG != 0 && r == 1) return $urandom_range(64, 67);
+    if (RTAG != 0 && r == 2) return $urandom_range(1517, 1522);
     if (r < 3) return $urandom_range(64, 200);
     return $urandom_range(64, 1522);
   endfunction
@@ -237,6 +262,10 @@ module reader_harness #(
     h[57] = ($urandom_range(0, 9) == 0);
     h[61:58] = 4'(inport);
     frames[fid].hdr = h;
+    frames[fid].gen = 17'd0;
+    frames[fid].rtag_short = 1'b0;
+    frames[fid].rtag_long = 1'b0;
+    if (RTAG != 0) frames[fid].gen = {$urandom_range(0, 1) == 1, 16'($urandom)};
     frames[fid].cells = new[ncells];
     foreach (frames[fid].cells[k]) begin
       frames[fid].cells[k] = free_cells.pop_front();
@@ -396,6 +425,7 @@ module reader_harness #(
       fi_rvalid <= 1'b1;
       fi_hdr    <= frames[fi_due[cyc]].hdr;
       fi_len    <= frames[fi_due[cyc]].len[10:0];
+      fi_gen    <= frames[fi_due[cyc]].gen;
       fi_due.delete(cyc);
     end
     if (link_due.exists(cyc)) begin
@@ -491,6 +521,8 @@ module reader_harness #(
       if (tx_last) begin
         out_pos = 0;
         sent++;
+        if (frames[out_fid].rtag_short) rtag_short++;
+        if (frames[out_fid].rtag_long) rtag_long++;
         first_frame_done = 1;
         last_end = cyc;
         if (MAC_MODE == 1) next_due <= cyc + 64;
@@ -532,6 +564,11 @@ module reader_harness #(
     if (OUTAGE > 0 && outages < 20) fail($sformatf("only %0d long grant waits", outages));
     if (PORT != HOST && (edit_count[1] == 0 || edit_count[2] == 0 || edit_count[3] == 0))
       fail("an edit case was not exercised");
+    if (RTAG != 0) begin
+      $display("reader port %0d: sent with an R-TAG after a removed tag and short %0d, over 1,526 bytes %0d",
+               PORT, rtag_short, rtag_long);
+      if (rtag_short == 0 || rtag_long == 0) fail("an R-TAG length case was not exercised");
+    end
     finished = 1'b1;
   end
 

@@ -1,4 +1,5 @@
-// Egress reader testbench: a spur with random stalls, a trunk at line rate and the host port
+// Egress reader testbench: a spur with random stalls and R-TAG insertion, a trunk at line rate
+// and the host port
 
 `timescale 1ns / 1ps
 
@@ -19,7 +20,8 @@ module tb_reader;
       .NUM_FRAMES(400),
       .BUF_DELAY (12),
       .SEED      (11),
-      .FLUSH     (1)
+      .FLUSH     (1),
+      .RTAG      (1)
   ) u_spur (
       .clk     (clk),
       .rst_n   (rst_n),
