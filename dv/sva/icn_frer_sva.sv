@@ -31,7 +31,10 @@ module icn_frer_sva (
     input logic [ 2:0] s2_kind,
     input logic [ 6:0] s2_fn,
     input logic        st_wr_en,
-    input logic        cfg_wr_en
+    input logic        cfg_wr_en,
+    // recovery cases of the frame in stage 2
+    input logic        recover,
+    input logic [ 6:0] cases
 );
 
   default clocking cb @(posedge clk);
@@ -83,6 +86,12 @@ module icn_frer_sva (
   a_result :
   assert property (fr_res_valid |-> $past(s2_valid && s2_kind == FRAME));
 
+  // Every recovered frame falls in exactly one case of the vector algorithm: tagless, untagged,
+  // first, rogue, duplicate, late or fresh
+  a_one_case :
+  assert property (recover |-> $onehot(cases))
+  else $error("recovery cases %b", cases);
+
   // A tick never finds the previous one still waiting for its sweep
   a_tick_overrun :
   assert property (tick_1ms |-> !tick_pend);
@@ -119,7 +128,10 @@ bind icn_frer icn_frer_sva u_frer_sva (
     .s2_kind     (u_pipe.s2_kind_q),
     .s2_fn       (u_pipe.s2_fn_q),
     .st_wr_en    (u_pipe.st_wr_en),
-    .cfg_wr_en   (u_pipe.cfg_wr_en)
+    .cfg_wr_en   (u_pipe.cfg_wr_en),
+    .recover     (u_pipe.f_recover),
+    .cases       ({u_pipe.v_tagless, u_pipe.v_untagged, u_pipe.v_first, u_pipe.v_rogue,
+                   u_pipe.v_dup, u_pipe.v_late, u_pipe.v_fresh})
 );
 
 bind icn_frer icn_handshake_sva #(

@@ -11,7 +11,8 @@ module icn_stream_id_sva (
     input logic [  6:0] id_handle,
     input logic         sid_s1_valid_q,
     input logic [127:0] sid_s1_match_q,
-    input logic [127:0] sid_valid_q
+    input logic [127:0] sid_valid_q,
+    input logic [  6:0] sid_handle_q  [128]
 );
 
   default clocking cb @(posedge clk);
@@ -26,9 +27,7 @@ module icn_stream_id_sva (
   a_cfg_ack :
   assert property (##1 (cfg_ack == $past(cfg_req)));
 
-  // A miss carries handle 0, an answer is never unknown
-  a_miss_handle :
-  assert property (id_rvalid && !id_hit |-> id_handle == 7'd0);
+  // an answer is never unknown
   a_known :
   assert property (id_rvalid |-> !$isunknown({id_hit, id_handle}));
 
@@ -36,9 +35,27 @@ module icn_stream_id_sva (
   a_match_valid :
   assert property (sid_s1_valid_q |-> (sid_s1_match_q & ~$past(sid_valid_q)) == 128'd0);
 
-  // The answer is a hit exactly when stage 1 found a match
-  a_hit_any :
-  assert property (sid_s1_valid_q |=> id_hit == ($past(sid_s1_match_q) != 128'd0));
+  // Reference for the priority tree: the handle of the lowest-numbered matching entry, read in
+  // the cycle of the tree, and handle 0 for a miss
+  logic       ref_hit;
+  logic [6:0] ref_handle;
+
+  always_comb begin
+    ref_hit    = 1'b0;
+    ref_handle = 7'd0;
+    for (int entry = 127; entry >= 0; entry--) begin
+      if (sid_s1_match_q[entry]) begin
+        ref_hit    = 1'b1;
+        ref_handle = sid_handle_q[entry];
+      end
+    end
+  end
+
+  a_lowest_match :
+  assert property (sid_s1_valid_q |=> id_rvalid && id_hit == $past(ref_hit) &&
+      id_handle == $past(ref_handle))
+  else $error("handle %0d hit %0b, expected %0d hit %0b", id_handle, id_hit, $past(ref_handle),
+              $past(ref_hit));
 
 endmodule
 
@@ -53,5 +70,6 @@ bind icn_stream_id icn_stream_id_sva u_stream_id_sva (
     .id_handle     (id_handle),
     .sid_s1_valid_q(sid_s1_valid_q),
     .sid_s1_match_q(sid_s1_match_q),
-    .sid_valid_q   (sid_valid_q)
+    .sid_valid_q   (sid_valid_q),
+    .sid_handle_q  (sid_handle_q)
 );
