@@ -163,3 +163,58 @@ bind icn_qci icn_handshake_sva #(
     .ready  (sw_ready),
     .payload({sw_kind, sw_index, sw_field, sw_wdata})
 );
+
+// Reference for the filter priority tree: the number and controls of the lowest hit
+module icn_qci_match_sva #(
+    parameter int NF = 128,
+    parameter int CW = 23
+) (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          tree_load,
+    input logic [NF-1:0] hits,
+    input logic [CW-1:0] ctrl     [NF],
+    input logic          mt_hit,
+    input logic [   6:0] mt_filter,
+    input logic [CW-1:0] mt_ctrl
+);
+
+  logic          ref_hit;
+  logic [   6:0] ref_filter;
+  logic [CW-1:0] ref_ctrl;
+
+  always_comb begin
+    ref_hit    = 1'b0;
+    ref_filter = 7'd0;
+    ref_ctrl   = '0;
+    for (int filter = NF - 1; filter >= 0; filter--) begin
+      if (hits[filter]) begin
+        ref_hit    = 1'b1;
+        ref_filter = 7'(filter);
+        ref_ctrl   = ctrl[filter];
+      end
+    end
+  end
+
+  a_lowest_hit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tree_load |=> mt_hit == $past(ref_hit) &&
+      (!mt_hit || (mt_filter == $past(ref_filter) && mt_ctrl == $past(ref_ctrl))))
+  else $error("filter %0d hit %0b, expected %0d hit %0b", mt_filter, mt_hit, $past(ref_filter),
+              $past(ref_hit));
+
+endmodule
+
+bind icn_qci_match icn_qci_match_sva #(
+    .NF(ICN_QCI_FILTERS),
+    .CW(ICN_QCI_FC_W)
+) u_match_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .tree_load(tree_load),
+    .hits     (mt_hits_q),
+    .ctrl     (mt_ctrl_q),
+    .mt_hit   (mt_hit),
+    .mt_filter(mt_filter),
+    .mt_ctrl  (mt_ctrl)
+);
