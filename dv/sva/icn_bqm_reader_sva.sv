@@ -37,7 +37,9 @@ module icn_bqm_reader_sva (
     input wire        deq_wait,
     input wire        fi_wait,
     input wire        link_wait,
-    input wire        word_room
+    input wire        word_room,
+    input wire        rt_push,
+    input wire        rt_room
 );
 
   // Inputs from the buffer manager
@@ -140,6 +142,11 @@ module icn_bqm_reader_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       tx_valid |-> (tx_len >= 11'd64) && (tx_len <= 11'd1532));
 
+  // The R-TAG setting queue holds two frames and has no back-pressure. The editor takes a frame
+  // only after the previous one has left it, so a push never finds the queue full.
+  a_rtag_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rt_push |-> rt_room);
+
 endmodule
 
 bind icn_bqm_reader icn_bqm_reader_sva u_sva (
@@ -179,5 +186,7 @@ bind icn_bqm_reader icn_bqm_reader_sva u_sva (
     .deq_wait   (rd_state_q == ST_DEQ_WAIT),
     .fi_wait    (rd_state_q == ST_FI_WAIT),
     .link_wait  (rd_link_wait_q),
-    .word_room  (rd_word_count != 2'd2)
+    .word_room  (rd_word_count != 2'd2),
+    .rt_push    (rd_frame_valid && rd_frame_ready),
+    .rt_room    (rd_rt_room)
 );
