@@ -900,6 +900,13 @@ A write of ``FRER_CTRL`` restarts the function: TakeAny is set, the history clea
 loaded with their periods. It counts no reset. Writes of the function's other configuration
 registers take effect from its next operation without a restart.
 
+A write of ``FRER_RESET_MSEC`` loads the reset timer with the new value, as a passed frame
+would, and a write of ``FRER_LATENT_PERIOD`` loads both latent timers with their new periods.
+The timers then count from the write. For example, a function that runs with
+``frerSeqRcvyResetMSec`` 0 and gets a write of 20 resets at the 20th tick after the write
+unless a frame passes first, and a test period written as 100 tests first at the 100th tick
+after the write.
+
 R-TAG editing
 ~~~~~~~~~~~~~
 
@@ -1029,6 +1036,12 @@ that starts at this edge, or in any later one, is kept and sent whole, and ``POR
 reads 0 from this edge on. The transmit FIFO then still finishes its own reset handshake, about
 eight transmit clock cycles (some 80 ns on a trunk and 3.4 us on a spur), and a frame forwarded
 in that time waits in the port until the FIFO is ready.
+
+The handshake needs the transmit clock. When the FIFO has not left its reset 64 nominal transmit
+clock cycles after the third edge (10,240 core cycles, 25.6 us, on a spur and 205 core cycles,
+512 ns, on a trunk), for example because the PHY is still in reset or its clock is stopped, the
+port is down again until the FIFO has left its reset. A frame waiting in the port is then
+dropped and counted as ``PORT_DOWN`` at the egress port, and ``PORT_STATUS`` bit 3 is set again.
 
 Each line FIFO half stays in reset until both of its halves are out of reset, so no entry is
 written into a FIFO whose other side is in reset. The write half sees a reset of the read half a
