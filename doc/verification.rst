@@ -150,7 +150,9 @@ Test                 What it checks
                      running dry at the start and in mid-frame, header done before and after the
                      end, buffer contents and cell chains
 ``unit-reader``      dequeue, prefetch, release, every editing case, MAC back-pressure, a trunk at
-                     line rate under late buffer grants, the host port unedited
+                     line rate under late buffer grants, the host port unedited, R-TAG insertion
+                     on the spur reader with the wire length of short frames that lose their tag
+                     and of frames that reach 1,532 bytes
 ``unit-sched``       strict priority, express and preemptable split, hold, the short-frame rule
                      during verify with and without R-TAG insertion, the offer hold-off, port
                      down, frames reaching an empty queue shortly before a close
@@ -167,10 +169,14 @@ Test                 What it checks
                      requests on the minimum-fragment nibble and on the last byte, jabber in a
                      fragment, underruns, transmit disable with a frame open, the worst express
                      wait for the wire
-``unit-spur_mac``    the spur port with the merge sublayer disabled: codec, FCS, guards, resets
-``unit-trunk_mac``   the trunk port with the merge sublayer disabled: codec, FCS, resets
+``unit-spur_mac``    the spur port with the merge sublayer disabled: codec, FCS, guards, resets,
+                     a transmit reset released while the transmit clock is stopped
+``unit-trunk_mac``   the trunk port with the merge sublayer disabled: codec, FCS, resets, a
+                     transmit reset released while the transmit clock is stopped
 ``unit-bqm``         29 clients, arbiter bounds under a storm, allocator, queues, reference counts,
                      flush, admission with ``QUEUE_MAX_SDU``, head lengths
+``unit-bqm_pick``    the registered pick under hold patterns of one to three cycles in four and a
+                     random enable, the share of every client and its wait in grants to others
 ``unit-ts``          timestamps on 8 spur and 3 trunk lanes with random line clock phase, up to
                      100 ppm offset and random PHY latencies, each within one core cycle of the
                      modeled SFD edge; the receive store, transmit tracking and FIFO, with
@@ -179,7 +185,8 @@ Test                 What it checks
 ``unit-frer``        about 343,000 frames against a model of the vector recovery algorithm: wrap
                      with out-of-order duplicates, the tick meeting a frame of its function at 16
                      offsets, a refused leading copy at the wrap, reset timeout, rogue numbers,
-                     latent errors, full rate for 3 ms, generation, R-TAG editing
+                     latent errors, timer registers written on a live function, full rate for
+                     3 ms, generation, R-TAG editing
 ``unit-fdb``         hash collisions, full buckets, static entries, concurrent learns of one
                      address, station moves, aging, every software command and commands racing
                      learns, lookups in order, full table dumps against a model
@@ -730,6 +737,38 @@ Each line is a test that fails today, a target that is missed, or a weakness fou
 by reasoning. Failing tests listed in ``dv/tests/known_issues.txt`` run in ``make test`` without
 failing it.
 
+* A transmit reset released while the PHY runs no transmit clock used to leave the port up
+  for good, with one frame stuck in each intake and admission refusing the rest. The port now
+  reads down again after a recover window of 64 nominal line clocks (interface specification,
+  "Resets"). ``unit-spur_mac`` and ``unit-trunk_mac`` fail on the old design ("port still up")
+  and pass on the new one, the spur showing the port up for 25,609.7 ns and the trunk for
+  520.0 ns after the release.
+* The allocation, link and frame-info picks of the buffer manager and the release and dequeue
+  picks of its queue manager now keep a pick until it is granted. Before, a pick that met hold
+  was dropped, and with two clients and hold every other cycle one client got no grant at all
+  (``unit-bqm_pick``, where the bound check fails on the old pick at 5 grants to the other
+  client). The bound check allows a waiting client at most N grants to the other clients, so it
+  bounds the share but not the wait in cycles, which depends on how often hold comes, and no
+  cycle bound is documented for these picks. A dequeue pick whose queue is busy now waits for it
+  (three cycles at most) rather than giving way to another reader. The keep select sits behind
+  the issue decision of the queue manager, about two gate levels on a path already close to the
+  budget, and has not been timed by synthesis.
+* Several bound-checker properties still restate the RTL they check and cannot fail: in the FRER
+  checker ``a_frame_slot``, ``a_bg_slot``, ``a_no_entry_in_hold``, ``a_frames_after_init``,
+  ``a_write_stage2``, ``a_hold_frame`` and ``a_result``, in the Qci checkers ``a_take_slot``,
+  ``a_frame_slot``, ``a_sw_slot``, ``a_bg_slot``, ``a_bg_every_round``, ``a_refresh_sweep``,
+  ``a_read_priority`` and ``a_step_stops``, in the stream identification checker ``a_latency``
+  and ``a_cfg_ack``, and in the scheduler checker ``a_pre_no_hold`` and
+  ``a_pre_elig_only_active``. The two priority trees are checked against a lowest-hit reference
+  and every recovered frame must fall in exactly one recovery case, but the history and
+  ``RecovSeqNum`` updates and the order of the Qci checks rely on the unit and top-level tests
+  alone.
+* Two more paths are estimated over the budget of 12 to 14 gate levels by a count, not by
+  synthesis: FRER stage 2 into ``ev_valid`` (the sequence distance compare, the case decode,
+  the 32-bit lost mask and its OR, about 15 to 17 levels, with the history shift in the same
+  cycle), and the stream identification key, which fans out to 128 comparators and adds 3 to 4
+  levels of buffering to the 60-bit compare. Registering the lost mask and a copy of the key per
+  group of 32 entries would remove both.
 * The mCRC is built as the interface specification defines it, the FCS of the fragment with its
   last two bytes on the wire inverted, in the switch, the link partner model and the reference
   model alike. tshark's fpp dissector checks the mCRC with the first two bytes inverted instead,
