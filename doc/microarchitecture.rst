@@ -833,8 +833,10 @@ Each line port has a second reader on client ``15 + p``, the same module, which 
 scheduler's preemptable offer and drives the port's ``ptx_*`` stream. Every byte also carries
 ``tx_len``, the frame's length on the wire from DA to FCS, decided when the editor picks its
 mode: the stored length for a frame passed or rewritten, 4 bytes more when a tag is inserted, and
-4 bytes less, but at least 64, when one is removed. The port's merge sublayer reads it as
-``ptx_len``. When the merge sublayer preempts a frame it simply stops taking bytes, so the
+4 bytes less when one is removed. The R-TAG stage behind the editor adds or takes away its own 6
+bytes and only then raises the result to 64, so that a 64-byte frame that loses its tag and
+gains an R-TAG is announced as the 66 bytes it has on the wire. The port's merge sublayer reads
+it as ``ptx_len``. When the merge sublayer preempts a frame it simply stops taking bytes, so the
 reader keeps its cell position, prefetched words, edit state and pending release until the frame
 resumes, and the port's own FCS generator keeps the running FCS.
 

@@ -1,8 +1,8 @@
 // Registered request pick: the winner is chosen a cycle ahead and granted with its live request.
-// The next pick leaves out the current one, so it never waits for the grant, and a requester is
-// served at most every other cycle. A pick that still requests but is not granted, because of
-// hold or a low enable, is kept until it is granted. Dropping it would let the pointer pass over
-// it, and a client can then starve when the hold comes every other cycle.
+// The next pick leaves out the current one, so a requester is served at most every other cycle.
+// A pick that still requests but is not granted, because of hold or a low enable, is kept until
+// it is granted. Dropping it would let the pointer pass over it, and a client could then starve
+// when the hold comes every other cycle.
 
 module icn_bqm_pick #(
     parameter N = 4
