@@ -763,6 +763,11 @@ failing it.
   and every recovered frame must fall in exactly one recovery case, but the history and
   ``RecovSeqNum`` updates and the order of the Qci checks rely on the unit and top-level tests
   alone.
+* The fixes of the transmit reset release, the buffer manager's picks, the FRER timer writes
+  and the R-TAG wire length, and the new bound checks, were run in their unit tests,
+  ``make model-test``, ``make lint`` and ``make elab`` only. ``top-smoke``, ``top-reset_port``,
+  ``top-reset_tx_release``, ``top-stream_id`` and ``top-frer_cases`` have not been run on them,
+  because no ``tb_top`` build could finish in time on the shared machine.
 * Two more paths are estimated over the budget of 12 to 14 gate levels by a count, not by
   synthesis: FRER stage 2 into ``ev_valid`` (the sequence distance compare, the case decode,
   the 32-bit lost mask and its OR, about 15 to 17 levels, with the history shift in the same
