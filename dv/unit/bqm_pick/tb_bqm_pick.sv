@@ -1,5 +1,7 @@
 // Unit test of the registered pick under hold and enable patterns
 
+`timescale 1ns / 1ps
+
 module tb_bqm_pick;
 
   localparam int N = 4;
