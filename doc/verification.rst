@@ -747,7 +747,8 @@ failing it.
   picks of its queue manager now keep a pick until it is granted. Before, a pick that met hold
   was dropped, and with two clients and hold every other cycle one client got no grant at all
   (``unit-bqm_pick``, where the bound check fails on the old pick at 5 grants to the other
-  client). The bound check allows a waiting client at most N grants to the other clients, so it
+  client). ``unit-bqm`` passes with the new check on the old picks as well, because its storm
+  never holds a pick that often, so it does not show the fault. The bound check allows a waiting client at most N grants to the other clients, so it
   bounds the share but not the wait in cycles, which depends on how often hold comes, and no
   cycle bound is documented for these picks. A dequeue pick whose queue is busy now waits for it
   (three cycles at most) rather than giving way to another reader. The keep select sits behind
