@@ -510,7 +510,11 @@ fragment then ends with its mCRC, the gap follows, the express frames waiting ar
 with its gap, and the frame resumes with an SMD-C mPacket. A continuation can be preempted
 again by the same rule. The preempt decision is taken on every nibble on a spur and every
 byte on a trunk, so an express frame that becomes ready while the fragment's last byte is
-being sent still ends the fragment at that byte.
+being sent still ends the fragment at that byte. An express frame counts as ready once its first
+byte has reached the merge sublayer. That is up to 250 ns after its class is first offered
+(the rules of "Scheduled traffic" hold, for example as its gate opens), because the pick and
+the express reader's start-up come in between. On a trunk a cut can therefore come up to 32
+byte times after the class is offered.
 
 Between mPackets, express frames go first. An express frame whose class meets rules 1 to 4 of
 "Scheduled traffic" before the gap after the previous mPacket ends is sent ahead of a
