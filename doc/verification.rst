@@ -840,8 +840,18 @@ failing it.
   (seed 1) ran to its end at 4.48 ms with no bound check failing, and still fails on five
   disagreements with the model, all on trunk 12. In four of them a preemptable fragment was cut
   later than the model expects while an express frame waited (from byte 60 of a 743-byte
-  fragment in the first), which is a matter for the merge sublayer. In the fifth, at 2.31 ms, a
-  class 0 frame went ahead of a waiting class 1 frame, which is not yet explained.
+  fragment in the first). In the fifth, at 2.31 ms, a class 0 frame went ahead of a waiting
+  class 1 frame, which is not yet explained.
+* The four late cuts of ``top-gates`` were traced, on a run of the same seed with the list
+  printout, to two faults of the reference model. In the first, express frame 146 (class 2)
+  was eligible at about 801.4 us under the old list, but the new list closed class 2 from
+  808.0 us to 826.3 us, and the frame cut the continuation 170 ns after its gate opened again.
+  The model keeps the first eligible moment even when the gate closed before the fragment
+  started. In the other three the cut came 15 byte times (120 ns) after a gate opening, which
+  is the time the pick and the express reader need to bring the frame's first byte to the merge
+  sublayer, and the model allows none. "Frame preemption" now bounds that time at 250 ns. The
+  bound comes from the buffer grant bound and the reader's stages and has not been measured
+  under a worst case of buffer traffic.
 * Found by reading the RTL and not run: a frame that is already in the pMAC's intake when
   preemption stops being active is sent with an SFD, so its transmit timestamp is of the express
   kind while the tracker looked the frame up on the preemptable path. A requested frame then
@@ -889,11 +899,20 @@ failing it.
   on a spur inserting R-TAGs). ``make model-test`` covers all three.
 * ``top-blocking`` was run once on the corrected merge sublayer (seed 1) and fails on the
   switch. It printed ``blocking_spur_ns`` 180909 against the target of 125 us and
-  ``blocking_trunk_ns`` 1211. An express frame on spur 0 waited behind an SMD-S that started after
-  the express frame was ready and was cut only after 119 data bytes. Its phase that leaves a
-  123-byte continuation timed out in the testbench, which waited 400 us from the call for a frame
-  aimed later than that, so the following phases missed their aim. That wait now runs from the
-  frame's own start, but the test has not been rerun on it. The run took 26 minutes of wall time.
+  ``blocking_trunk_ns`` 1211. Its phase that leaves a 123-byte continuation timed out in the
+  testbench, which waited 400 us from the call for a frame aimed later than that, so the
+  following phases missed their aim. That wait now runs from the frame's own start. The run took
+  26 minutes of wall time. A rerun of the current design with the new testbench showed the same
+  mPackets on spur 0 up to 1.77 ms. The mPacket at 1770.4 us that the express frame waited for
+  was not a new SMD-S but the 123-byte final continuation of the first frame (SMD-C, 119 data
+  bytes and the FCS), so the cut for 123 left had worked. A second express frame became ready
+  while the first was on the wire. On a spur the express path opens only once the gap is written,
+  and the scheduler's offer and the reader's start-up take about 30 cycles, while the merge
+  sublayer started the continuation in the first cycle of the open gap. The express frame then
+  waited the whole continuation on top of the first frame. The merge sublayer now takes
+  ``tx_pending`` from the express path and lets an offered express frame go first, and the
+  ``unit-merge`` case of two express frames in a row fails without the fix. ``top-blocking`` has
+  not yet been rerun on the fix.
   ``top-preempt_random_1`` to ``top-preempt_random_3`` have not been run on the corrected design.
   The blocking figure of the README's first preemption row comes from ``unit-merge``.
 * A run of ``top-preempt_resets`` on an earlier build found two faults of the switch, both
