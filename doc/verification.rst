@@ -973,11 +973,20 @@ failing it.
   on a spur inserting R-TAGs). ``make model-test`` covers all three.
 * ``top-blocking`` was run once on the corrected merge sublayer (seed 1) and fails on the
   switch. It printed ``blocking_spur_ns`` 180909 against the target of 125 us and
-  ``blocking_trunk_ns`` 1211. An express frame on spur 0 waited behind an SMD-S that started after
-  the express frame was ready and was cut only after 119 data bytes. Its phase that leaves a
-  123-byte continuation timed out in the testbench, which waited 400 us from the call for a frame
-  aimed later than that, so the following phases missed their aim. That wait now runs from the
-  frame's own start, but the test has not been rerun on it. The run took 26 minutes of wall time.
+  ``blocking_trunk_ns`` 1211. Its phase that leaves a 123-byte continuation timed out in the
+  testbench, which waited 400 us from the call for a frame aimed later than that, so the
+  following phases missed their aim. That wait now runs from the frame's own start. The run took
+  26 minutes of wall time. A rerun of the current design with the new testbench showed the same
+  mPackets on spur 0 up to 1.77 ms. The mPacket at 1770.4 us that the express frame waited for
+  was not a new SMD-S but the 123-byte final continuation of the first frame (SMD-C, 119 data
+  bytes and the FCS), so the cut for 123 left had worked. A second express frame became ready
+  while the first was on the wire. On a spur the express path opens only once the gap is written,
+  and the scheduler's offer and the reader's start-up take about 30 cycles, while the merge
+  sublayer started the continuation in the first cycle of the open gap. The express frame then
+  waited the whole continuation on top of the first frame. The merge sublayer now takes
+  ``tx_pending`` from the express path and lets an offered express frame go first, and the
+  ``unit-merge`` case of two express frames in a row fails without the fix. ``top-blocking`` has
+  not yet been rerun on the fix.
   ``top-preempt_random_1`` to ``top-preempt_random_3`` have not been run on the corrected design.
   The blocking figure of the README's first preemption row comes from ``unit-merge``.
 * A run of ``top-preempt_resets`` on an earlier build found two faults of the switch, both
