@@ -857,7 +857,8 @@ failing it.
   up on the preemptable path, so a requested frame added no entry or gave its timestamp to an
   express frame taken meanwhile. The transmit capture now takes the kind from the MAC that
   started the mPacket. ``unit-ts`` sends such frames on every lane and fails with the old rule
-  (2,935 kind errors). No top-level test stops preemption under timestamped traffic.
+  (2,935 kind errors). No top-level test stops preemption under timestamped traffic, and
+  ``tb_top`` has not yet been rebuilt with the change, so no top-level test has run on it.
 * The shapers and the overrun count take a frame's time on the wire from the codec's sending
   state on the write side of the transmit FIFO. The line lags the writes by the entries in the
   FIFO, and that lag is shorter at a frame's start than at its end, so the shaper's window is
