@@ -372,11 +372,16 @@
     for (int p = 0; p < NUM_SPUR + NUM_TRUNK; p++) mm_wait_active(p);
     foreach (verifiers[i]) agent(verifiers[i]).verify_req = 1;
 
-    for (int p = 0; p < NUM_SPUR + NUM_TRUNK; p++) begin
-      automatic int port = p;
-      fork random_source(port, port < NUM_SPUR ? 3 / RANDOM_PARTS : 30 / RANDOM_PARTS, 300); join_none
-    end
-    wait fork;
+    // The outer fork keeps wait fork away from the host poller, which never ends
+    fork
+      begin
+        for (int p = 0; p < NUM_SPUR + NUM_TRUNK; p++) begin
+          automatic int port = p;
+          fork random_source(port, port < NUM_SPUR ? 3 / RANDOM_PARTS : 30 / RANDOM_PARTS, 300); join_none
+        end
+        wait fork;
+      end
+    join
     drain(12000.0, 300.0);
 
     foreach (verifiers[i])
