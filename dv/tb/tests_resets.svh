@@ -335,24 +335,30 @@
     end
   endtask
 
+  // Stop flag and stream count of the background traffic. They live in the class because a
+  // process forked with join_none works on copies of the task's locals under Verilator.
+  bit release_stop;
+  int release_streams;
+
   // A transmit enable through PORT_CTRL gives the reference: it takes effect on one known clock
   // edge, so the last offset at which it still saves the frame marks when the frame is
   // forwarded. A reset release at the same offset must save the frame too, within the time the
   // reset takes to end.
   task test_reset_tx_release();
     real coarse_drop, coarse_sent, enable_drop, enable_sent, reset_drop, reset_sent;
-    int trials, total = 0, spur_streams = 0;
-    bit stop = 0;
+    int trials, total = 0;
     logic [31:0] status;
 
     power_on();
     fdb_static(RELEASE_DA, 1, 15'h2000);
     fdb_static(mac_of(12, 0), 1, 15'h1000);
     agent(13).keep_egress = 1;
+    release_stop = 0;
+    release_streams = 0;
 
     fork
       begin
-        while (!stop) begin
+        while (!release_stop) begin
           send(13, make_frame(mac_of(12, 0), mac_of(13, 1), 500, -1, 0, 0, 16'h88B5, gen));
           while (agent(13).queued > 1) #200;
           #2000;
@@ -362,13 +368,13 @@
         fork
           automatic int port = p;
           begin
-            spur_streams++;
-            while (!stop) begin
+            release_streams++;
+            while (!release_stop) begin
               send(port, make_frame(mac_of(12, 0), mac_of(port, 1), 64, -1, 0, 0, 16'h88B5, gen));
               while (agent(port).queued > 0) #1000;
               #(real'(gen.range(20000, 60000)));
             end
-            spur_streams--;
+            release_streams--;
           end
         join_none
       begin
@@ -411,12 +417,12 @@
             fail($sformatf("trunk 13: frames forwarded up to %0.1f ns after the transmit reset release are dropped as PORT_DOWN",
                            enable_drop - reset_drop));
         end
-        stop = 1;
+        release_stop = 1;
       end
     join
 
     // The host poller is a child of this process too, so the spur streams are counted rather
     // than waited for with wait fork
-    while (spur_streams > 0) #1000;
+    while (release_streams > 0) #1000;
     drain(3000.0, 100.0);
   endtask
