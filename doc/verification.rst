@@ -809,8 +809,8 @@ failing it.
   faster than the MIB takes them. A pending count then overflows and the event is lost. The
   bound checker flags it, and no test drives such a flood.
 * ``top-gate_cases`` and ``top-gate_spur`` pass (seed 1, with their egress and mPacket checks),
-  on an integration build and again in the rehearsal of the CI run described below, whose
-  scheduler is the final one.
+  on an integration build, in the rehearsal of the CI run described below, and again on the
+  present design through ``make``, in 22.6 and 16.9 minutes of wall time on the shared machine.
 * Frames that started before a close made by a 40 or 72 ns entry and ran past it were a fault of
   the switch, which offered a frame reaching an empty queue on the fit result of the previous
   head. With the fix, the short-entry case of ``top-gate_cases`` passes and the ``top-gates`` rerun
