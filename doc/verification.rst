@@ -466,8 +466,10 @@ cannot be shortened further, because the spur needs 67.2 us for each 64-byte fra
 a skew of 30 both ways takes at least 60 new numbers. A part ends at about 4.9 ms of simulated
 time, which is about 13.5 minutes at 6 us per second. On a machine shared with other
 simulations, the three parts took 22.5, 22.9 and 18.0 minutes of wall time, all passing with
-``frer_duplicates`` and ``frer_losses`` at 0. ``top-frer_cases``, ``top-stream_id`` and
-``top-qci`` were not rerun on this build.
+``frer_duplicates`` and ``frer_losses`` at 0. ``top-stream_id`` and ``top-qci`` were not rerun on
+this build. On the present design ``top-frer_cases`` (seed 1) passes with its egress check (46
+copies). It simulates 10 ms and took 60 minutes of wall time, 30 minutes of it on the CPU, on the
+shared machine, so it needs a lightly loaded machine to stay within the 45-minute limit of CI.
 
 The testbench cannot provoke ``TX_UNDERRUN`` from the pins, and it sends no oversize frame on a
 spur because one takes 1.2 ms. Simulation runs at about 12,000 core cycles per second, so the
@@ -860,8 +862,8 @@ failing it.
   faster than the MIB takes them. A pending count then overflows and the event is lost. The
   bound checker flags it, and no test drives such a flood.
 * ``top-gate_cases`` and ``top-gate_spur`` pass (seed 1, with their egress and mPacket checks),
-  on an integration build and again in the rehearsal of the CI run described below, whose
-  scheduler is the final one.
+  on an integration build, in the rehearsal of the CI run described below, and again on the
+  present design through ``make``, in 22.6 and 16.9 minutes of wall time on the shared machine.
 * Frames that started before a close made by a 40 or 72 ns entry and ran past it were a fault of
   the switch, which offered a frame reaching an empty queue on the fit result of the previous
   head. With the fix, the short-entry case of ``top-gate_cases`` passes and the ``top-gates`` rerun
