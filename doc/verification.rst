@@ -457,8 +457,47 @@ simulations, the three parts took 22.5, 22.9 and 18.0 minutes of wall time, all 
 ``top-qci`` were not rerun on this build.
 
 The testbench cannot provoke ``TX_UNDERRUN`` from the pins, and it sends no oversize frame on a
-spur because one takes 1.2 ms. Simulation runs at about 12,000 core cycles per second, so the
-top-level tests cover milliseconds of traffic, not seconds.
+spur because one takes 1.2 ms. The full-size top simulates a few thousand core cycles per
+second, so the top-level tests cover milliseconds of traffic, not seconds.
+
+Run time
+~~~~~~~~
+
+``tb_top`` is built once per build folder, and ``make test`` then runs eight tests side by side,
+the top-level tests first and the longest of them first, each with a wall-clock limit of 45
+minutes. A profile of ``top-smoke`` (perf at 499 Hz over 40 s of the run) shows where the time
+goes:
+
+=====================================================  =============
+Code                                                   Share of time
+=====================================================  =============
+Active region (RTL and bound checkers)                 44 %
+Non-blocking region (RTL and bound checkers)           23 %
+Other model code (triggers, combinational settling)    13 %
+Sampled values of the checkers, copied every step      7 %
+Assertion-control queries in the Verilator runtime     6 %
+Memory allocation                                      4 %
+Timing scheduler (clock and PHY processes)             2 %
+=====================================================  =============
+
+The clock generators and PHY models with their delays and event waits cost little, so they
+were left as they are. Each concurrent assertion asks the runtime whether it is enabled through
+an out-of-line call, which only link-time optimisation could inline. That build has not been
+measured.
+
+The figures below were measured on the shared machine, with the load average given, because an
+idle machine was not available. CPU time is the better measure there, since the wall time
+depends mostly on the load. ``top-traffic`` was cut at 1 ms by ``+limit_us=1000``, so it ends on
+its watchdog.
+
+=====================================  =========  ==========  ==========  ========  ============
+Test                                   C++ build  Simulated   Wall time   CPU time  Load average
+=====================================  =========  ==========  ==========  ========  ============
+``top-smoke``                          -O1        665 us      336 s       137 s     23 to 25
+``top-traffic``, first 1 ms            -O1        1,000 us    1,121 s     284 s     22
+=====================================  =========  ==========  ==========  ========  ============
+
+That is 1,940 core cycles per CPU second for ``top-smoke`` and 1,410 for the traffic slice.
 
 Model checking
 --------------
@@ -705,6 +744,29 @@ watchdog. Both batches ran on a machine shared with other builds and simulations
 rows, load average 15 to 34 on 8 cores, under 2 GB of memory free) took 64 minutes of wall time
 and the second (29 rows, load average about 10) took 30 minutes, each including the eqy proofs.
 
+Every C++ compile of a testbench now goes through ccache when it is installed (``.ci/run``
+installs it), with the cache in ``BUILD/ccache``. The copies of ``make mutants`` use the cache of
+the main build, which ``make test`` has already filled with the unit testbenches, and unit
+testbenches are no longer grouped into larger C++ files. A copy therefore recompiles only the
+few files that its change touches. Rows start in the order of their unit's build time in the
+main build, so the ``unit-bqm`` rows go first. These figures were taken with ``JOBS=1`` builds on
+the shared machine at a load average of 19 to 28 on 8 cores. The two uncached builds of
+``unit-bqm`` ran side by side, and ungrouped files cost about 6 % more CPU time there.
+
+==============================================  ==========  ========  ========================
+Build                                           Wall time   CPU time  Compiles from the cache
+==============================================  ==========  ========  ========================
+``unit-cdc_fifo``, no cache                     154 s                 none
+``unit-cdc_fifo`` with M03, cache of the tree   26 s                  19 of 21
+``unit-bqm``, no cache, grouped                 1,114 s     280 s     none
+``unit-bqm``, no cache, not grouped             1,146 s     297 s     none
+``unit-bqm`` with M28, cache of the tree        98 s                  52 of 54
+==============================================  ==========  ========  ========================
+
+``make mutants ROWS="M01 M02 M03" JOBS=3`` killed all three rows with builds of 51 to 62 s each
+and took 337 s with the eqy proofs. A build error still counts as a survivor, and so does the
+runner's wall-clock limit, which the cache does not change.
+
 Planned tests of units not built yet
 ------------------------------------
 
@@ -768,6 +830,15 @@ failing it.
   side by side: the random preemption test and the replication target in three parts each, and
   the gate cases in two. ``top-blocking``, ``top-preempt_errors`` and the replication parts still
   took 16 to 26 minutes each on the shared machine.
+* The longest top-level test alone sets the time of a CI run, and the aim of about 30 minutes is
+  not reached. ``top-qci`` meters its streams for 8 ms of simulated time, which is 3.2 million
+  core cycles, or about 18 to 22 minutes at the idle speed and 28 to 38 minutes at the 1,410 to
+  1,940 core cycles per CPU second measured on the shared machine. It comes after the build of
+  ``tb_top``, which took 910 s at 4 jobs on the shared machine, so the run cannot end before
+  about 33 minutes even if every other test fits beside it. ``top-qci``, ``top-frer_cases`` and
+  ``top-stream_id`` (each with a 25 ms watchdog) should be split into parts on their own seeds as
+  the replication target was, with the 8 ms meter phase of ``top-qci`` as a part of its own,
+  which keeps every target. Their simulated lengths have not been measured on the present design.
 * There is no ``make coverage`` yet, so the line and branch coverage of the RTL (target 90 %)
   has not been measured, and CI runs lint, elab, test, formal and mutants only.
 * The Murphi models were not rerun after the RTL of the merge sublayer and FRER was written.
@@ -865,10 +936,12 @@ failing it.
   included (``unit-merge`` checks the switch's side). The model now follows the specification,
   and it also keeps a failed verification failed across a transmit reset. ``make model-test``
   covers both, but neither change has yet been run at the top level.
-* ``make mutants`` has not been timed on an idle machine. On the shared machine the table took
-  64 and 30 minutes in two batches with ``JOBS=3``, so the aim of 10 minutes for the whole
-  table is missed there. The ``unit-bqm`` rows (about 8 minutes of build each) and M25 set the
-  floor, whatever the number of jobs.
+* ``make mutants`` has not been timed on an idle machine, and the whole table has not been run
+  since the compiler cache was added. On the shared machine it took 64 and 30 minutes in two
+  batches with ``JOBS=3`` before the cache, so the aim of 10 minutes for the whole table was
+  missed there. With the cache a ``unit-bqm`` row rebuilt in 98 s instead of about 8 minutes,
+  and M25, whose test runs into the 20 ms watchdog, is now the floor (11 minutes of wall time on
+  the shared machine).
 * ``unit-bqm`` waits for the first init walk after power-up without a bound of its own, unlike
   the walk after a later reset, so a walk that never ends (M25) is caught only by the 20 ms
   watchdog. That took about 11 minutes of wall time on the shared machine, close to the mutant
