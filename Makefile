@@ -21,6 +21,7 @@ LINT_WAIVE := rtl/lint.vlt
 # CCACHE_DIR from the main build, so it recompiles only the files its change touches. Unit
 # testbenches are not grouped into larger files for the same reason.
 export OBJCACHE ?= $(if $(shell command -v ccache 2> /dev/null),ccache)
+OBJCACHE  := $(OBJCACHE)
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 VFLAGS    += --output-groups 0
