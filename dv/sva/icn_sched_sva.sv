@@ -132,10 +132,14 @@ module icn_sched_gate_cover (
     input logic [7:0] closing,
     input logic [7:0] transmit
 );
+  // Entry in force in the cycle before a swap
+  logic [5:0] head_before;
+  always @(posedge clk) head_before <= head_index;
+
   c_gate_change_across_step :
   cover property (@(posedge clk) disable iff (!rst_n) pending && time_step);
   c_gate_swap_in_cycle :
-  cover property (@(posedge clk) disable iff (!rst_n) swap && running && head_index != 6'd0);
+  cover property (@(posedge clk) disable iff (!rst_n) swap && running && head_before != 6'd0);
   c_gate_swap_held :
   cover property (@(posedge clk) disable iff (!rst_n) swap && hold);
   c_gate_swap_on_wire :
