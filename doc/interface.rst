@@ -518,10 +518,7 @@ fragment then ends with its mCRC, the gap follows, the express frames waiting ar
 with its gap, and the frame resumes with an SMD-C mPacket. A continuation can be preempted
 again by the same rule. The preempt decision is taken on every nibble on a spur and every
 byte on a trunk, so an express frame that becomes ready while the fragment's last byte is
-being sent still ends the fragment at that byte. An express frame becomes ready when its first
-byte reaches the merge sublayer, which is at most the start allowance ``A`` (see "Fit check and
-hold") after the first core cycle in which its class is eligible under "Scheduled traffic". On a
-trunk, the cut after a gate opens comes about 17 byte times later.
+being sent still ends the fragment at that byte.
 
 A frame of fewer than ``64 * (1 + addFragSize) + 60`` bytes is never preempted. A remainder of
 up to ``64 * addFragSize + 123`` bytes cannot be split. The longest wait for the wire that an
