@@ -849,9 +849,8 @@ failing it.
   the frame was not waiting while the fragment was sent. The model took that earlier window as
   the start of the wait. In the other three the switch cut the fragment 15 data bytes after the
   express class's gate opened, which is the time its first byte takes to reach the merge
-  sublayer, and the model allowed one byte. The interface specification now bounds that time
-  by the start allowance ("Frame preemption", "Transmit"). The model has not yet been changed,
-  so the test still fails.
+  sublayer, and the model allowed one byte. The model has not yet been changed, so the test
+  still fails.
 * A frame that is already in the pMAC's intake when preemption stops being active is sent with
   an SFD. Its transmit timestamp used to be of the express kind while the tracker looked the frame
   up on the preemptable path, so a requested frame added no entry or gave its timestamp to an
@@ -877,9 +876,6 @@ failing it.
   overruns. ``TX_OVERRUN`` counts it, and no test has shown such a case so far. Either the express need must add the wait for the cut while a preemptable
   mPacket is on the wire, or the specification must except this case. A list that asserts hold
   ahead of the express window avoids it.
-* That an express frame reaches the merge sublayer within the start allowance of its class
-  becoming eligible is checked only by the ``top-gates`` figures (15 to 17 trunk byte times
-  after a gate opens), not by a bound assertion.
 * ``top-timestamps`` (seed 1) prints ``timestamp_worst_cycles`` 0.668 and TEST PASSED, but its
   egress check fails. The test first filled the PTP header, version byte included, with random
   bytes, so tshark could not read the message type of nine frames. It now writes a version 2
