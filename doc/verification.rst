@@ -166,7 +166,10 @@ Test                 What it checks
                      ``addFragSize`` 0 to 3, verify success, failure and late responds, the
                      requests on the minimum-fragment nibble and on the last byte, jabber in a
                      fragment, underruns, transmit disable with a frame open, the worst express
-                     wait for the wire
+                     wait for the wire, and two express frames in a row, whose reader needs 30
+                     cycles to start, ahead of a continuation and of a new preemptable frame.
+                     No preemptable mPacket may start while an express frame has waited more
+                     than 4 cycles at its reader
 ``unit-spur_mac``    the spur port with the merge sublayer disabled: codec, FCS, guards, resets
 ``unit-trunk_mac``   the trunk port with the merge sublayer disabled: codec, FCS, resets
 ``unit-bqm``         29 clients, arbiter bounds under a storm, allocator, queues, reference counts,
@@ -849,8 +852,10 @@ failing it.
   the frame was not waiting while the fragment was sent. The model took that earlier window as
   the start of the wait. In the other three the switch cut the fragment 15 data bytes after the
   express class's gate opened, which is the time its first byte takes to reach the merge
-  sublayer, and the model allowed one byte. The model has not yet been changed, so the test
-  still fails.
+  sublayer, and the model allowed one byte. "Frame preemption" bounds that time at 250 ns. The
+  bound comes from the buffer grant bound and the reader's stages and has not been measured
+  under a worst case of buffer traffic. The model has not yet been changed, so the test still
+  fails.
 * A frame that is already in the pMAC's intake when preemption stops being active is sent with
   an SFD. Its transmit timestamp used to be of the express kind while the tracker looked the frame
   up on the preemptable path, so a requested frame added no entry or gave its timestamp to an
@@ -873,9 +878,10 @@ failing it.
   when the rest of the fragment cannot be split. The fit check allows only the start allowance
   from the choice to the first preamble byte, so such an express frame can still be on the wire
   when its gate closes, against the rule of "Transmission overrun" that the fit check prevents
-  overruns. ``TX_OVERRUN`` counts it, and no test has shown such a case so far. Either the express need must add the wait for the cut while a preemptable
-  mPacket is on the wire, or the specification must except this case. A list that asserts hold
-  ahead of the express window avoids it.
+  overruns. ``TX_OVERRUN`` counts it, and no test has shown such a case so far. Either the
+  express need must add the wait for the cut while a preemptable mPacket is on the wire, or the
+  specification must except this case. A list that asserts hold ahead of the express window
+  avoids it.
 * ``top-timestamps`` (seed 1) prints ``timestamp_worst_cycles`` 0.668 and TEST PASSED, but its
   egress check fails. The test first filled the PTP header, version byte included, with random
   bytes, so tshark could not read the message type of nine frames. It now writes a version 2
@@ -917,11 +923,20 @@ failing it.
   on a spur inserting R-TAGs). ``make model-test`` covers all three.
 * ``top-blocking`` was run once on the corrected merge sublayer (seed 1) and fails on the
   switch. It printed ``blocking_spur_ns`` 180909 against the target of 125 us and
-  ``blocking_trunk_ns`` 1211. An express frame on spur 0 waited behind an SMD-S that started after
-  the express frame was ready and was cut only after 119 data bytes. Its phase that leaves a
-  123-byte continuation timed out in the testbench, which waited 400 us from the call for a frame
-  aimed later than that, so the following phases missed their aim. That wait now runs from the
-  frame's own start, but the test has not been rerun on it. The run took 26 minutes of wall time.
+  ``blocking_trunk_ns`` 1211. Its phase that leaves a 123-byte continuation timed out in the
+  testbench, which waited 400 us from the call for a frame aimed later than that, so the
+  following phases missed their aim. That wait now runs from the frame's own start. The run took
+  26 minutes of wall time. A rerun of the current design with the new testbench showed the same
+  mPackets on spur 0 up to 1.77 ms. The mPacket at 1770.4 us that the express frame waited for
+  was not a new SMD-S but the 123-byte final continuation of the first frame (SMD-C, 119 data
+  bytes and the FCS), so the cut for 123 left had worked. A second express frame became ready
+  while the first was on the wire. On a spur the express path opens only once the gap is written,
+  and the scheduler's offer and the reader's start-up take about 30 cycles, while the merge
+  sublayer started the continuation in the first cycle of the open gap. The express frame then
+  waited the whole continuation on top of the first frame. The merge sublayer now takes
+  ``tx_pending`` from the express path and lets an offered express frame go first, and the
+  ``unit-merge`` case of two express frames in a row fails without the fix. ``top-blocking`` has
+  not yet been rerun on the fix.
   ``top-preempt_random_1`` to ``top-preempt_random_3`` have not been run on the corrected design.
   The blocking figure of the README's first preemption row comes from ``unit-merge``.
 * A run of ``top-preempt_resets`` on an earlier build found two faults of the switch, both
