@@ -985,9 +985,10 @@ failing it.
   the frame was not waiting while the fragment was sent. The model took that earlier window as
   the start of the wait. In the other three the switch cut the fragment 15 data bytes after the
   express class's gate opened, which is the time its first byte takes to reach the merge
-  sublayer, and the model allowed one byte. The interface specification now bounds that time
-  by the start allowance ("Frame preemption", "Transmit"). The model has not yet been changed,
-  so the test still fails.
+  sublayer, and the model allowed one byte. "Frame preemption" bounds that time at 250 ns. The
+  bound comes from the buffer grant bound and the reader's stages and has not been measured
+  under a worst case of buffer traffic. The model has not yet been changed, so the test still
+  fails.
 * A frame that is already in the pMAC's intake when preemption stops being active is sent with
   an SFD. Its transmit timestamp used to be of the express kind while the tracker looked the frame
   up on the preemptable path, so a requested frame added no entry or gave its timestamp to an
@@ -1010,12 +1011,10 @@ failing it.
   when the rest of the fragment cannot be split. The fit check allows only the start allowance
   from the choice to the first preamble byte, so such an express frame can still be on the wire
   when its gate closes, against the rule of "Transmission overrun" that the fit check prevents
-  overruns. ``TX_OVERRUN`` counts it, and no test has shown such a case so far. Either the express need must add the wait for the cut while a preemptable
-  mPacket is on the wire, or the specification must except this case. A list that asserts hold
-  ahead of the express window avoids it.
-* That an express frame reaches the merge sublayer within the start allowance of its class
-  becoming eligible is checked only by the ``top-gates`` figures (15 to 17 trunk byte times
-  after a gate opens), not by a bound assertion.
+  overruns. ``TX_OVERRUN`` counts it, and no test has shown such a case so far. Either the
+  express need must add the wait for the cut while a preemptable mPacket is on the wire, or the
+  specification must except this case. A list that asserts hold ahead of the express window
+  avoids it.
 * ``top-timestamps`` (seed 1) prints ``timestamp_worst_cycles`` 0.668 and TEST PASSED, but its
   egress check fails. The test first filled the PTP header, version byte included, with random
   bytes, so tshark could not read the message type of nine frames. It now writes a version 2
