@@ -797,10 +797,17 @@ failing it.
 * Metastability in the FIFO reset handshake is simulated only by a synchronizer model that
   resolves one edge late. The handshake has no Murphi model yet.
 * ``top-reset_tx_release`` failed on the design before the transmit reset got its end rule in
-  the interface specification. A trunk stayed down for about 92 ns after its transmit reset was
-  released (a release 45 ns after the frame's last byte already lost it, against 137 ns for a
-  ``PORT_CTRL`` enable), and ``PORT_STATUS`` bit 3 still read 1 after the reset had ended. The
-  fix is merged but the test has not been rerun on it, so it stays in ``dv/tests/known_issues.txt``.
+  the interface specification, where a trunk stayed down for about 92 ns after its release. A
+  rerun (seed 1) on the design with the rule agrees with it. Over 140 trials on trunk 13 a
+  ``PORT_CTRL`` enable saves the frame up to 134.4 ns after its last byte and drops it from
+  137.0 ns, and a reset release saves it up to 127.5 ns and drops it from 130.0 ns, within the
+  10 ns the reset takes to end, and ``PORT_STATUS`` reads right during and after the reset. The
+  test still fails. The model held no copy of one frame that the enable sweep saved (at
+  518.9 us), which is not yet explained. The test also never ended after its sweep, because its
+  spur streams did not see the stop flag. Verilator gives a process forked with ``join_none``
+  copies of the task's local variables, so the streams ran on to the watchdog. The flag and the
+  stream count are now members of the test class, and the test has a time limit of 3 ms, but it
+  has not been rerun on either change.
 * A trunk's transmit reset is covered at the port (``unit-trunk_mac`` offers a frame in the
   third core cycle after the release).
 * After placement, the packet buffer's write enable reached 24 macros across about 400 um with
@@ -887,7 +894,9 @@ failing it.
   instead of the value the fragment sampled at its start, and it dropped a respond that came
   back on a trunk within its 2 us window of the ``PORT_MM_CTRL`` write, so it never saw trunk 12
   succeed. The hold now applies on both paths and compares the stored length with 119 bytes (113
-  on a spur inserting R-TAGs). ``make model-test`` covers all three.
+  on a spur inserting R-TAGs). ``make model-test`` covers all three. Both tests pass again on
+  the design before the fix of the express order (seed 1, with the same checks), in 19.3 and
+  23.9 minutes of wall time on a machine running some 25 processes at once.
 * ``top-blocking`` was run once on the corrected merge sublayer (seed 1) and fails on the
   switch. It printed ``blocking_spur_ns`` 180909 against the target of 125 us and
   ``blocking_trunk_ns`` 1211. An express frame on spur 0 waited behind an SMD-S that started after
@@ -895,8 +904,20 @@ failing it.
   123-byte continuation timed out in the testbench, which waited 400 us from the call for a frame
   aimed later than that, so the following phases missed their aim. That wait now runs from the
   frame's own start, but the test has not been rerun on it. The run took 26 minutes of wall time.
-  ``top-preempt_random_1`` to ``top-preempt_random_3`` have not been run on the corrected design.
-  The blocking figure of the README's first preemption row comes from ``unit-merge``.
+  The blocking figure of the README's first preemption row comes from ``unit-merge``. The fault
+  was in the merge sublayer, which started a continuation or a new preemptable frame at the end
+  of a gap while the express reader was still bringing the first byte of a waiting express
+  frame. The fix is merged, but ``top-blocking`` has not been rerun on it, because no build of
+  ``tb_top`` could be made in time on the shared machine.
+* ``top-preempt_random_1`` to ``_3`` (seed 1) were run on the corrected merge sublayer before
+  that fix and never ended. The test waited for its traffic sources with ``wait fork``, which
+  also waits for the host poller that the test environment forks, so every part ran on towards
+  its 15 ms watchdog once its traffic was over. The runs were stopped after about 2.4 ms of
+  simulated time (40 minutes of wall time). The test now waits inside a fork of its own, as the
+  gate test does, and has not been rerun. In the traffic the model flagged three express frames
+  that waited behind a continuation started after they had arrived: on spur 7 in parts 1 and 2,
+  64.8 and 12.2 us past the latest start the model allows, and on spur 11 in part 1, 142.4 us,
+  where the frame may have arrived just before the continuation. These match the fault above.
 * A run of ``top-preempt_resets`` on an earlier build found two faults of the switch, both
   since fixed. After a 2 us transmit reset in mid-frame, spur 3 sent its verify 17 nibbles after
   ``tx_en`` fell, because the transmit codec started again as soon as the FIFO handshake ended.
@@ -906,15 +927,24 @@ failing it.
   frame the model did not expect, which also delayed the next frame there by 176 us. The port
   now ends the frame there with ``RX_RESET`` and the reassembly counts it as ``REASSEMBLY``
   (``unit-merge`` resets receive between two fragments on both port types).
-* In the spur half of the same test the receive reset "between fragments" comes 400 ns after
-  ``rx_dv`` falls, which is a single receive clock at 10 Mb/s. The end of a burst reaches the
-  receive FIFO up to two receive clocks after ``rx_dv`` falls, so the reset still finds fragment
-  0 in the port, and the frame is dropped as ``RX_RESET``. The model expects ``REASSEMBLY``, and
-  port 2 reads one ``RX_RESET`` too many and one ``REASSEMBLY`` too few. The test should reset at
-  least 1 us after the fall, or the model should take either reason for a reset that close to a
-  burst's end.
-* A rerun of ``top-preempt_resets`` (seed 1) on the present design, with both fixes and the partner
-  monitor's change that ends an abandoned frame at the next verify, reports no short gap, no
-  unexpected frame, no monitor error and no counter error of trunk 12. The model does not call
-  spur 3's first verify after its transmit reset late. The run still fails on the ``RX_RESET``
-  and ``REASSEMBLY`` counts of spur 2 (see the item above).
+* In the spur half of the same test the receive reset "between fragments" came 400 ns after
+  ``rx_dv`` fell, a single receive clock at 10 Mb/s, while the end of fragment 0 was still on its
+  way into the receive FIFO. The switch dropped the frame as ``RX_RESET`` and the model expected
+  ``REASSEMBLY``. The interface specification now says when a burst has left the port
+  ("Resets"): its end is written into the FIFO on the second rising receive clock edge after
+  ``rx_dv`` falls, a reset before that edge discards it, and a reset four receive clocks or more
+  after the fall finds it ended. The test now resets 2 us after the fall for the case between
+  fragments, with a gap of 20 byte times on the spur so that the reset and its recovery end
+  before fragment 1. A new case resets one receive clock after the fall on the spur and 7 ns after
+  it on the trunk, where the frame must be dropped as ``RX_RESET``, and after its three receive
+  cases each port must read 2 ``RX_RESET`` and 1 ``REASSEMBLY``. The model takes the reason from
+  the time between the fragment's end and the reset, either reason inside the window, and
+  ``make model-test`` covers three placements.
+* The model applies that rule to preemptable fragments only. A receive reset just after the end
+  of an express or ordinary frame drops the frame in the switch, while the model takes it as
+  received. No test resets there.
+* ``top-preempt_resets`` passes (seed 1, run through ``make`` on the design before the fix of
+  the express order), with the egress captures (24 copies) and the mPacket check. Both ports
+  read 2 ``RX_RESET`` and 1 ``REASSEMBLY`` after their receive cases, the model reports no
+  error, and there is no short gap, unexpected frame or monitor error. The run took 1.74 ms of
+  simulated time and 4.8 minutes of wall time.
