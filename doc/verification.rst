@@ -907,8 +907,17 @@ failing it.
   The blocking figure of the README's first preemption row comes from ``unit-merge``. The fault
   was in the merge sublayer, which started a continuation or a new preemptable frame at the end
   of a gap while the express reader was still bringing the first byte of a waiting express
-  frame. The fix is merged, but ``top-blocking`` has not been rerun on it, because no build of
-  ``tb_top`` could be made in time on the shared machine.
+  frame. The fix is merged, but no ``tb_top`` with it could be built in time on the shared
+  machine, so no top-level test has run on it.
+* ``top-blocking`` passes on the design before that fix (seed 1, run through ``make``, 12
+  minutes of wall time), with the egress captures (53 copies) and the mPacket check. It prints
+  ``blocking_spur_ns`` 113711 against the target of 125 us and ``blocking_trunk_ns`` 1211, and
+  the model reports no error. Every directed phase took place. The express frame aimed at the
+  start of a 123-byte continuation waited 113.7 us, the worst case of the bound, requests one
+  nibble before the minimum fragment cut a start fragment and a continuation at exactly 60
+  bytes, and a request on the last nibble of a 300-byte frame left it whole. The race behind
+  the earlier failure needs a second express frame to arrive while the first is on the wire,
+  which this run did not produce.
 * ``top-preempt_random_1`` to ``_3`` (seed 1) were run on the corrected merge sublayer before
   that fix and never ended. The test waited for its traffic sources with ``wait fork``, which
   also waits for the host poller that the test environment forks, so every part ran on towards
