@@ -483,7 +483,10 @@ Timing scheduler (clock and PHY processes)             2 %
 The clock generators and PHY models with their delays and event waits cost little, so they
 were left as they are. Each concurrent assertion asks the runtime whether it is enabled through
 an out-of-line call, which only link-time optimisation could inline. That build has not been
-measured.
+measured. The random values of ``--x-assign unique`` and ``--x-initial unique`` are drawn almost
+only at start-up (18 calls in the fast-path code, none seen in the profile), so both stay. A
+multithreaded model (``--threads``) was not tried, because eight tests already run side by side
+and only the longest one could gain.
 
 The figures below were measured on the shared machine, with the load average given, because an
 idle machine was not available. CPU time is the better measure there, since the wall time
