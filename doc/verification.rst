@@ -779,7 +779,9 @@ Build                                           Wall time   CPU time  Compiles f
 ==============================================  ==========  ========  ========================
 
 ``make mutants ROWS="M01 M02 M03" JOBS=3`` killed all three rows with builds of 51 to 62 s each
-and took 337 s with the eqy proofs. A build error still counts as a survivor, and so does the
+and took 337 s with the eqy proofs (load 28). ``make mutants ROWS="M26 M28" JOBS=2``, on a cache
+that held the ``unit-bqm`` build of the tree, killed both rows with builds of 35 and 26 s and took
+119 s with the proofs (load 10). A build error still counts as a survivor, and so does the
 runner's wall-clock limit, which the cache does not change.
 
 Planned tests of units not built yet
@@ -954,9 +956,9 @@ failing it.
 * ``make mutants`` has not been timed on an idle machine, and the whole table has not been run
   since the compiler cache was added. On the shared machine it took 64 and 30 minutes in two
   batches with ``JOBS=3`` before the cache, so the aim of 10 minutes for the whole table was
-  missed there. With the cache a ``unit-bqm`` row rebuilt in 98 s instead of about 8 minutes,
-  and M25, whose test runs into the 20 ms watchdog, is now the floor (11 minutes of wall time on
-  the shared machine).
+  missed there. With the cache a ``unit-bqm`` row rebuilt in 26 to 98 s instead of about 8
+  minutes, and M25, whose test runs into the 20 ms watchdog, is now the floor (11 minutes of
+  wall time on the shared machine).
 * ``unit-bqm`` waits for the first init walk after power-up without a bound of its own, unlike
   the walk after a later reset, so a walk that never ends (M25) is caught only by the 20 ms
   watchdog. That took about 11 minutes of wall time on the shared machine, close to the mutant
