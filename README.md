@@ -114,5 +114,7 @@ make lint elab test formal mutants
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with its slang frontend, Python 3 with scapy,
 tshark and zlib, and for the flow targets OpenROAD-flow-scripts with the ASAP7 platform.
-`.ci/run` installs the Debian packages (`tshark`, `zlib1g-dev`, `python3-scapy`) and expects
-the EDA tools (Verilator, slang, Yosys, SymbiYosys) on the path. scapy comes from Debian's `python3-scapy`.
+`.ci/run` installs the Debian packages (`tshark`, `zlib1g-dev`, `python3-scapy`, `ccache`) and
+expects the EDA tools (Verilator, slang, Yosys, SymbiYosys) on the path. It runs lint, elab and
+formal while `tb_top` builds, then test and mutants. Testbench C++ goes through ccache when it is
+installed, with the cache in the build folder. scapy comes from Debian's `python3-scapy`.
