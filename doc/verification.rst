@@ -498,11 +498,12 @@ Test                                   C++ build  Simulated   Wall time   CPU ti
 =====================================  =========  ==========  ==========  ========  ============
 ``top-smoke``                          -O1        665 us      336 s       137 s     23 to 25
 ``top-smoke``                          -O1        665 us      144 s       117 s     10
+``top-smoke``                          -O1        665 us      104 s       104 s     4 to 5
 ``top-traffic``, first 1 ms            -O1        1,000 us    1,121 s     284 s     22
 =====================================  =========  ==========  ==========  ========  ============
 
-That is 1,940 and 2,280 core cycles per CPU second for ``top-smoke`` and 1,410 for the traffic
-slice.
+That is 1,940 to 2,550 core cycles per CPU second for ``top-smoke``, rising as the load falls,
+and 1,410 for the traffic slice.
 
 The model's C++ stays at -O1. At -O2 the generated code compiles far more slowly: in a build of
 ``tb_top`` with two jobs, each of the two fast-path files took more than 47 minutes of CPU time,
@@ -849,8 +850,8 @@ failing it.
   took 16 to 26 minutes each on the shared machine.
 * The longest top-level test alone sets the time of a CI run, and the aim of about 30 minutes is
   not reached. ``top-qci`` meters its streams for 8 ms of simulated time, which is 3.2 million
-  core cycles, or about 18 to 22 minutes at the idle speed and 23 to 38 minutes at the 1,410 to
-  2,280 core cycles per CPU second measured on the shared machine. It comes after the build of
+  core cycles, or about 18 to 22 minutes at the idle speed and 21 to 38 minutes at the 1,410 to
+  2,550 core cycles per CPU second measured on the shared machine. It comes after the build of
   ``tb_top``, which took 910 s at 4 jobs on the shared machine, so the run cannot end before
   about 33 minutes even if every other test fits beside it. ``top-qci``, ``top-frer_cases`` and
   ``top-stream_id`` (each with a 25 ms watchdog) should be split into parts on their own seeds as
