@@ -498,7 +498,10 @@ Timing scheduler (clock and PHY processes)             2 %
 The clock generators and PHY models with their delays and event waits cost little, so they
 were left as they are. Each concurrent assertion asks the runtime whether it is enabled through
 an out-of-line call, which only link-time optimisation could inline. That build has not been
-measured.
+measured. The random values of ``--x-assign unique`` and ``--x-initial unique`` are drawn almost
+only at start-up (18 calls in the fast-path code, none seen in the profile), so both stay. A
+multithreaded model (``--threads``) was not tried, because eight tests already run side by side
+and only the longest one could gain.
 
 The figures below were measured on the shared machine, with the load average given, because an
 idle machine was not available. CPU time is the better measure there, since the wall time
@@ -509,13 +512,16 @@ its watchdog.
 Test                                   C++ build  Simulated   Wall time   CPU time  Load average
 =====================================  =========  ==========  ==========  ========  ============
 ``top-smoke``                          -O1        665 us      336 s       137 s     23 to 25
+``top-smoke``                          -O1        665 us      144 s       117 s     10
+``top-smoke``                          -O1        665 us      104 s       104 s     4 to 5
 ``top-traffic``, first 1 ms            -O1        1,000 us    1,121 s     284 s     22
 =====================================  =========  ==========  ==========  ========  ============
 
-That is 1,940 core cycles per CPU second for ``top-smoke`` and 1,410 for the traffic slice.
+That is 1,940 to 2,550 core cycles per CPU second for ``top-smoke``, rising as the load falls,
+and 1,410 for the traffic slice.
 
 The model's C++ stays at -O1. At -O2 the generated code compiles far more slowly: in a build of
-``tb_top`` with two jobs, each of the two fast-path files took more than 34 minutes of CPU time,
+``tb_top`` with two jobs, each of the two fast-path files took more than 47 minutes of CPU time,
 while the four fast-path files of the -O1 build took 13.6, 7.2, 3.8 and 3.9 minutes of wall time
 in all, which bounds their CPU time. On ``unit-cdc_fifo`` the -O2 model ran in 12.8 s of CPU time
 against 14.3 s at -O1, in two pairs of runs side by side. A gain of that size on the top-level
@@ -789,7 +795,9 @@ Build                                           Wall time   CPU time  Compiles f
 ==============================================  ==========  ========  ========================
 
 ``make mutants ROWS="M01 M02 M03" JOBS=3`` killed all three rows with builds of 51 to 62 s each
-and took 337 s with the eqy proofs. A build error still counts as a survivor, and so does the
+and took 337 s with the eqy proofs (load 28). ``make mutants ROWS="M26 M28" JOBS=2``, on a cache
+that held the ``unit-bqm`` build of the tree, killed both rows with builds of 35 and 26 s and took
+119 s with the proofs (load 10). A build error still counts as a survivor, and so does the
 runner's wall-clock limit, which the cache does not change.
 
 Planned tests of units not built yet
@@ -896,8 +904,8 @@ failing it.
   took 16 to 26 minutes each on the shared machine.
 * The longest top-level test alone sets the time of a CI run, and the aim of about 30 minutes is
   not reached. ``top-qci`` meters its streams for 8 ms of simulated time, which is 3.2 million
-  core cycles, or about 18 to 22 minutes at the idle speed and 28 to 38 minutes at the 1,410 to
-  1,940 core cycles per CPU second measured on the shared machine. It comes after the build of
+  core cycles, or about 18 to 22 minutes at the idle speed and 21 to 38 minutes at the 1,410 to
+  2,550 core cycles per CPU second measured on the shared machine. It comes after the build of
   ``tb_top``, which took 910 s at 4 jobs on the shared machine, so the run cannot end before
   about 33 minutes even if every other test fits beside it. ``top-qci``, ``top-frer_cases`` and
   ``top-stream_id`` (each with a 25 ms watchdog) should be split into parts on their own seeds as
@@ -1045,9 +1053,9 @@ failing it.
 * ``make mutants`` has not been timed on an idle machine, and the whole table has not been run
   since the compiler cache was added. On the shared machine it took 64 and 30 minutes in two
   batches with ``JOBS=3`` before the cache, so the aim of 10 minutes for the whole table was
-  missed there. With the cache a ``unit-bqm`` row rebuilt in 98 s instead of about 8 minutes,
-  and M25, whose test runs into the 20 ms watchdog, is now the floor (11 minutes of wall time on
-  the shared machine).
+  missed there. With the cache a ``unit-bqm`` row rebuilt in 26 to 98 s instead of about 8
+  minutes, and M25, whose test runs into the 20 ms watchdog, is now the floor (11 minutes of
+  wall time on the shared machine).
 * ``unit-bqm`` waits for the first init walk after power-up without a bound of its own, unlike
   the walk after a later reset, so a walk that never ends (M25) is caught only by the 20 ms
   watchdog. That took about 11 minutes of wall time on the shared machine, close to the mutant
