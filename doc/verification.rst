@@ -219,7 +219,10 @@ Cover points
 ------------
 
 These are the corner cases the tests must reach. Each is hit by the test named, which either
-counts it in its log or forces it by construction.
+counts it in its log or forces it by construction. ``dv/coverage/cover_points.txt`` ties every
+row to the cover properties of the bound checkers (the ``c_`` names) or to the line its test
+prints when it counts the case, and ``make coverage`` reports the hits of every row (see Code
+coverage below).
 
 ==========================================================  ========================================
 Cover point                                                 Hit by
@@ -705,6 +708,94 @@ watchdog. Both batches ran on a machine shared with other builds and simulations
 rows, load average 15 to 34 on 8 cores, under 2 GB of memory free) took 64 minutes of wall time
 and the second (29 rows, load average about 10) took 30 minutes, each including the eqy proofs.
 
+Code coverage
+-------------
+
+Every unit testbench and ``tb_top`` are built with Verilator's line coverage and with
+``--coverage-user`` for the cover properties of the bound checkers, so each run of ``make test``
+leaves a ``coverage.dat`` in its test folder. Only the RTL is instrumented.
+``dv/coverage/coverage.vlt`` turns line coverage off for the testbench, the checkers and the
+reference model, which keep only their cover properties. A test that stops on a failed assertion
+or runs into its wall-clock limit writes no ``coverage.dat``, while one that fails its own checks
+still reaches ``$finish`` and writes it.
+
+``make coverage`` merges the files with ``verilator_coverage``, keeps the points of ``rtl/``,
+drops the excluded ones and prints the line and branch figures and every row of the cover point
+table with its hits. It also writes ``coverage.info`` in lcov format, which genhtml can turn into
+annotated source. It runs ``make test`` first only when no test has left coverage data, so CI
+spends no extra simulation on it. ``--files`` and ``--misses`` of ``dv/scripts/coverage.py``
+print the figures of each file and every branch never taken.
+
+Verilator 5.052 gives every always block one line point and every branch its own point: both
+outcomes of each ``if``, even one without an ``else``, each arm of an if-else-if chain and of a
+``case``, and both sides of each ``?:``. A continuous assignment has no line point, only the
+branch points of the ``?:`` in it. Every point lists the source lines of its statements, so we
+count a line as hit when any point that lists it was hit, and the branch figure is the share of
+branch points hit. The points of all instances of a module are added up, so a line counts as hit
+if any instance ran it.
+
+The target is 90 % of the lines and 90 % of the branches, and a hit on every cover point.
+``make coverage`` fails on a figure below 90 % or a cover point without a hit, unless the miss is
+listed in ``dv/tests/known_issues.txt`` as ``coverage-lines``, ``coverage-branches`` or
+``cover-`` and the row's id, the same rule as for a failing test.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` holds one excluded file, line or range of lines per line, each with
+its reason. A line without a reason stops the script, and one that matches no point is reported.
+A point is excluded only when every line it lists falls in the range. We exclude only code that
+no test can ever reach, never code that the tests merely miss:
+
+================================  ============================================================
+Excluded                          Reason
+================================  ============================================================
+``rtl/macros/*``                  simulation models of the ASAP7 SRAM macros, replaced by the
+                                  macros themselves in synthesis
+default arm of ``rd_state_q``     defensive, the register only ever takes its six named
+(buffer reader)                   states
+default arm of ``rg_state_q``     defensive, six named states
+(Qci registers)
+default arm of ``tx_state_q``     defensive, five named states
+(host port injection)
+default arm of ``rx_state_q``     defensive, six named states
+(spur receive codec)
+default arm of ``mrx_state_q``    defensive, every one of the six named states has its own arm
+(merge sublayer receive)
+================================  ============================================================
+
+Cost
+~~~~
+
+Coverage slows the simulation down. ``unit-gate`` (seed 1, 6 ms of simulated time) took 57.3 s of
+CPU time with coverage and 45.0 s without it, about 27 % more, in two runs side by side on the
+shared machine (108 s and 89 s of wall time). The tree copies of ``make mutants`` build without
+coverage, because their runs only need a verdict. The same comparison on a short top-level test has
+not been made, because ``tb_top`` with coverage was not built in time for it on the shared machine.
+The top-level testbench spends much of its time in the testbench and the reference model, which
+carry no line points, so its share should be smaller.
+
+Results
+~~~~~~~
+
+``make coverage`` was run on the data of every unit testbench, each built with coverage and run on
+seed 1 (23 passed). No top-level test has run on a coverage build yet, because ``tb_top`` with
+coverage took well over an hour to build on the shared machine. The figures therefore cover only the
+RTL files that the unit testbenches contain, which leaves out the top-level wrapper, ``icn_fwd`` and
+``icn_tick``.
+
+==============================  ========  ====================================================
+Figure                          Target    Result
+==============================  ========  ====================================================
+lines hit                       90 %      99.0 % (5,779 of 5,836)
+branches taken                  90 %      98.0 % (2,725 of 2,781)
+cover points hit                all 48    31 of 48
+==============================  ========  ====================================================
+
+The unit testbenches hit 31 of the cover points. Five have no cover property yet and are listed in
+``dv/tests/known_issues.txt``. The other twelve are reached only by top-level tests, so they read
+"not run" or "not hit" in this data and ``make coverage`` fails on them.
+
 Planned tests of units not built yet
 ------------------------------------
 
@@ -768,8 +859,21 @@ failing it.
   side by side: the random preemption test and the replication target in three parts each, and
   the gate cases in two. ``top-blocking``, ``top-preempt_errors`` and the replication parts still
   took 16 to 26 minutes each on the shared machine.
-* There is no ``make coverage`` yet, so the line and branch coverage of the RTL (target 90 %)
-  has not been measured, and CI runs lint, elab, test, formal and mutants only.
+* The coverage figures of Code coverage come from every unit testbench and no top-level test. The
+  other top-level tests have not yet run on a coverage build, so the cover points that only
+  they reach read "not run" and ``make coverage`` fails on them in that data. The figures may
+  still move once the whole of ``make test`` has run with coverage.
+* Five cover points have no cover property or counting log line yet: the class 7 frame
+  enqueued during a spur's gap, the request on the last nibble of a frame, the 40 ns window
+  shorter than a frame, the SetAndHoldMAC close 70 us after the window opens and the copy
+  refused at admission while the other path's copy passes. They are listed in
+  ``dv/tests/known_issues.txt``.
+* Coverage costs about 27 % more CPU time in ``unit-gate``. CI already takes about 106
+  of its 120 minutes, and a run of ``.ci/run`` with coverage has not been timed, so it may now
+  run past its limit.
+* The cover properties of the gate engine (its swaps, hold, PTP steps and 40 ns entries) and of
+  an R-TAG behind a VLAN tag, and the issue-stage half of the flush race, were added after
+  ``tb_top`` was built for the runs above. They have run in the unit testbenches only.
 * The Murphi models were not rerun after the RTL of the merge sublayer and FRER was written.
 * A rehearsal of ``.ci/run`` from a clean clone with an empty ``HOME`` was started on the
   integrated tree before the last fixes of the merge sublayer, the timestamp test and mutant M36,

@@ -72,6 +72,9 @@ in `doc/verification.rst`.
 | Timestamp error after compensation, 8 spur and 3 trunk lanes | 1 core cycle | 0.718 core cycles | `make test` (`unit-ts`) |
 | Timestamp error, every spur and trunk at the top level | 1 core cycle | 0.668 core cycles, in a run whose egress check failed on two short PTP frames | `make test` (`top-timestamps`) |
 | FRER, two trunk paths skewed by up to 30 numbers | every number exactly once | 0 duplicates and 0 losses in each of the three parts (66 numbers each) | `make test` (`top-frer_replication_1` to `_3`) |
+| RTL lines hit, unit testbenches only, no top-level test yet | 90 % | 99.0 % (5,779 of 5,836) | `make coverage` |
+| RTL branches taken, the same runs | 90 % | 98.0 % (2,725 of 2,781) | `make coverage` |
+| Cover points of the test plan hit, the same runs | all 48 | 31 of 48 | `make coverage` |
 | Core clock, worst setup slack at the slow corner after synthesis, before placement | 400 MHz | not measured on this design: two full-size runs were started and neither finished (the second ended in ABC mapping after more than two hours); best figure +1.35 ns on the design before preemption | `make synth` |
 | Standard cells after full-size synthesis | none stated | not measured, same runs | `make synth` |
 | RAM macros after full-size synthesis | none stated | not measured, same runs | `make synth` |
@@ -99,7 +102,7 @@ of setup slack before placement.
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test formal mutants
+make lint elab test formal mutants coverage
 ```
 
 | Target | What it does |
@@ -108,6 +111,7 @@ make lint elab test formal mutants
 | `make elab` | Yosys reads the design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | the reference model's own test, the register header check, every unit testbench and every top-level test, ending with `N passed, N failed` |
 | `make formal` | SymbiYosys proofs of reassembly at two ports (fragment-count order, nothing lost or duplicated), unbounded by k-induction, and their cover run |
+| `make coverage` | line and branch coverage of the RTL and the hits of the test plan's cover points, from the runs of `make test`, with every exclusion and its reason in `dv/coverage/exclusions.txt` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/equiv` |
 | `make model` | the Murphi models of the merge link and the FRER pipeline (outside CI) |
 | `make synth`, `make pnr`, `make gate` | synthesis and timing, layout, and the gate-level reset check (outside CI) |
