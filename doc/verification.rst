@@ -454,10 +454,11 @@ cannot be shortened further, because the spur needs 67.2 us for each 64-byte fra
 a skew of 30 both ways takes at least 60 new numbers. A part ends at about 4.9 ms of simulated
 time, which is about 13.5 minutes at 6 us per second. On a machine shared with other
 simulations, the three parts took 22.5, 22.9 and 18.0 minutes of wall time, all passing with
-``frer_duplicates`` and ``frer_losses`` at 0. ``top-stream_id`` and ``top-qci`` were not rerun on
-this build. On the present design ``top-frer_cases`` (seed 1) passes with its egress check (46
-copies). It simulates 10 ms and took 60 minutes of wall time, 30 minutes of it on the CPU, on the
-shared machine, so it needs a lightly loaded machine to stay within the 45-minute limit of CI.
+``frer_duplicates`` and ``frer_losses`` at 0. ``top-stream_id`` was not rerun on this build. On
+the present design ``top-frer_cases`` and ``top-qci`` (seed 1) pass with their egress checks (46
+and 34 copies). Each simulates 10 ms and took about 61 minutes of wall time, 31 minutes of it on
+the CPU, side by side on the shared machine, so they need a lightly loaded machine to stay within
+the 45-minute limit of CI.
 
 The testbench cannot provoke ``TX_UNDERRUN`` from the pins, and it sends no oversize frame on a
 spur because one takes 1.2 ms. Simulation runs at about 12,000 core cycles per second, so the
