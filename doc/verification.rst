@@ -822,9 +822,21 @@ failing it.
   250 Mb/s, within the 1 % of the test, and still fails on model disagreements: starts the model
   takes as without credit or with the gate closed in the phase under a gate list, ``CBS_CREDIT``
   reads that differ from the model, and one frame 5.05 us after the model's latest start. The
-  credit between a frame's choice and its first preamble byte is now settled in the
-  specification (the queue resets positive credit when the reader dequeues the frame), and the
-  model does not yet follow it.
+  late frame and the largest read differences came from the model, which kept a frame in its
+  queue until the first preamble byte. When a 64-byte class 5 frame leaves its queue empty with
+  500 bits of credit, the switch sets the credit to 0 at the dequeue, as specified, and the
+  1,522-byte frame behind it has to wait about 5 us longer for credit. The model now follows
+  the specification (``make model-test`` has a case for it), but ``top-cbs`` has not been rerun
+  on it.
+* The rest of the ``top-cbs`` failure is on the switch's side. Integrating the credit table of
+  the interface specification over the egress capture of that run, with each queue holding a
+  frame from the frame's ingress end, puts the credit of the backlogged class 4 below 0 at 106
+  of its starts and class 5 at 47. Class 4 loses about 9.5 bits a frame and reaches -956 bits at
+  2.62 ms, because backlogged class 4 frames of 679 bytes on the wire start 21.690 us apart where
+  21.728 us are needed. With the send window made 10 ns shorter per frame every start has credit,
+  and 7.5 ns is not enough. Class 5 pairs under the gate list start about 9.4 ns early in the
+  same way, and after a frame that hit the low limit the credit reads about 2.7 bits above the
+  model, as if the window ended early. The rates stay within 0.2 % of the reserved ones.
 * The model takes a shaped class's queue as emptied when the reader dequeues its last frame, as
   the interface specification says. Because the dequeue comes somewhere within the start
   allowance before the first preamble byte, the model treats the queue as maybe empty from then,
@@ -842,10 +854,17 @@ failing it.
   check fails and the new one passes. A variant run by hand, which takes the second frame on the
   path of the pending delimiter, fails the new check. Rerun on a fresh ``tb_top``, ``top-gates``
   (seed 1) ran to its end at 4.48 ms with no bound check failing, and still fails on five
-  disagreements with the model, all on trunk 12. In four of them a preemptable fragment was cut
-  later than the model expects while an express frame waited (from byte 60 of a 743-byte
-  fragment in the first), which is a matter for the merge sublayer. In the fifth, at 2.31 ms, a
-  class 0 frame went ahead of a waiting class 1 frame, which is not yet explained.
+  disagreements with the model, all on trunk 12, and all five are faults of the model. At
+  2.31 ms a class 0 frame went ahead of a class 1 frame that would have fitted, but that frame
+  was fourth in its queue behind a head that no longer fitted before its gate closed, and the
+  model's order check looked at the waiting frame alone. In the first late cut the express
+  frame's class fitted only in the first 96 ns of each cycle, and the express path was busy
+  with another express frame in that window, so the frame was not yet waiting while the
+  fragment was sent. In the other three the switch cut the fragment about 15 data bytes after
+  the express class's gate opened, while the model allowed one byte. The model now takes only
+  the head of a class's queue as offered, judges an express frame's wait from the moment its
+  path is free, and allows the start allowance from a gate opening or a free path to the cut.
+  ``make model-test`` has a case for each, but ``top-gates`` has not been rerun on them.
 * Found by reading the RTL and not run: a frame that is already in the pMAC's intake when
   preemption stops being active is sent with an SFD, so its transmit timestamp is of the express
   kind while the tracker looked the frame up on the preemptable path. A requested frame then
