@@ -871,12 +871,12 @@ failing it.
   adds no entry, or its timestamp goes to an express frame taken meanwhile (the bound check
   flags the second case). A fix would have the transmit capture take the kind from the path of
   the mPacket the merge sublayer started, rather than from the delimiter byte.
-* ``top-timestamps`` (seed 1) prints ``timestamp_worst_cycles`` 0.668 and TEST PASSED, but its
-  egress check fails. The test first filled the PTP header, version byte included, with random
-  bytes, so tshark could not read the message type of nine frames. It now writes a version 2
-  header with its message length, and two frames of 65 and 66 bytes still fail, because they are
-  shorter than the body of their message type (3 and 13) and tshark reports them as malformed.
-  The test should draw PTP frames of at least 82 bytes.
+* ``top-timestamps`` failed its egress check on two PTP frames of 65 and 66 bytes, shorter than
+  the body of their message type (3 and 13), which tshark reports as malformed without a message
+  type. The test now draws PTP frames of 82 bytes or more, enough for the body of every message
+  type. On the present design it passes (seed 1, through ``make``) with
+  ``timestamp_worst_cycles`` 0.621, every phase bin hit and all 308 copies matched by the egress
+  check, in 6 minutes of wall time.
 * The top-level preemption tests (``top-blocking`` and the ``top-preempt_*`` tests) were run only
   against an earlier build of the merge sublayer, whose transmitter inverted the first two mCRC
   bytes and whose receiver expected the last two. There the link partner model refused the
