@@ -5588,6 +5588,9 @@ static unsigned sched_read(int p, int off, ps_t t, unsigned value, unsigned *mas
         long double lo, hi, got;
         c = (off - 0x60) / 4;
         *mask = 0;
+
+        /* A frame within its header window has no copies yet, and its queue would look empty */
+        resolve_due(1);
         if (credit_at(p, c, t, &lo, &hi))
             lo -= credit_unseen(p, c, t);
         if (lo < -(long double)tl_at(&s->cbs_lo[c], t) - 1.0L)
