@@ -826,8 +826,11 @@ failing it.
   queue until the first preamble byte. When a 64-byte class 5 frame leaves its queue empty with
   500 bits of credit, the switch sets the credit to 0 at the dequeue, as specified, and the
   1,522-byte frame behind it has to wait about 5 us longer for credit. The model now follows
-  the specification (``make model-test`` has a case for it), but ``top-cbs`` has not been rerun
-  on it.
+  the specification (``make model-test`` has a case for it), and a rerun of ``top-cbs`` on it,
+  read when it had reached the gate-list phase, no longer calls that frame late. Three reads at
+  2.956 ms still came about 0.5 us after a class 5 frame arrived, before the model had resolved
+  the frame, so it took the queue as empty. The model now resolves the frames received before it
+  checks a ``CBS_CREDIT`` read, which has not yet run at the top level.
 * The rest of the ``top-cbs`` failure is on the switch's side. Integrating the credit table of
   the interface specification over the egress capture of that run, with each queue holding a
   frame from the frame's ingress end, puts the credit of the backlogged class 4 below 0 at 106
@@ -836,7 +839,11 @@ failing it.
   21.728 us are needed. With the send window made 10 ns shorter per frame every start has credit,
   and 7.5 ns is not enough. Class 5 pairs under the gate list start about 9.4 ns early in the
   same way, and after a frame that hit the low limit the credit reads about 2.7 bits above the
-  model, as if the window ended early. The rates stay within 0.2 % of the reserved ones.
+  model, as if the window ended early. The rates stay within 0.2 % of the reserved ones. The
+  rerun on the corrected model shows the same, with the model's upper bound at class 4 starts
+  falling from -5.6 bits at 384 us by about 9.5 bits a frame, and the credit-limits phase
+  starting about 216 bits above the model's bound for class 5 after the backlog of the first
+  phase.
 * The model takes a shaped class's queue as emptied when the reader dequeues its last frame, as
   the interface specification says. Because the dequeue comes somewhere within the start
   allowance before the first preamble byte, the model treats the queue as maybe empty from then,
