@@ -469,10 +469,11 @@ cannot be shortened further, because the spur needs 67.2 us for each 64-byte fra
 a skew of 30 both ways takes at least 60 new numbers. A part ends at about 4.9 ms of simulated
 time, which is about 13.5 minutes at 6 us per second. On a machine shared with other
 simulations, the three parts took 22.5, 22.9 and 18.0 minutes of wall time, all passing with
-``frer_duplicates`` and ``frer_losses`` at 0. ``top-stream_id`` and ``top-qci`` were not rerun on
-this build. On the present design ``top-frer_cases`` (seed 1) passes with its egress check (46
-copies). It simulates 10 ms and took 60 minutes of wall time, 30 minutes of it on the CPU, on the
-shared machine, so it needs a lightly loaded machine to stay within the 45-minute limit of CI.
+``frer_duplicates`` and ``frer_losses`` at 0. ``top-stream_id`` was not rerun on this build. On
+the present design ``top-frer_cases`` and ``top-qci`` (seed 1) pass with their egress checks (46
+and 34 copies). Each simulates 10 ms and took about 61 minutes of wall time, 31 minutes of it on
+the CPU, side by side on the shared machine, so they need a lightly loaded machine to stay within
+the 45-minute limit of CI.
 
 The testbench cannot provoke ``TX_UNDERRUN`` from the pins, and it sends no oversize frame on a
 spur because one takes 1.2 ms. The full-size top simulates a few thousand core cycles per
@@ -1075,13 +1076,28 @@ failing it.
   250 Mb/s, within the 1 % of the test, and still fails on model disagreements: starts the model
   takes as without credit or with the gate closed in the phase under a gate list, ``CBS_CREDIT``
   reads that differ from the model, and one frame 5.05 us after the model's latest start. The
-  credit between a frame's choice and its first preamble byte is now settled in the
-  specification (the queue resets positive credit when the reader dequeues the frame), and the model now
-  follows it. The switch takes the queue state from the buffer manager, which drops
-  it at the dequeue, and a ``unit-gate`` step takes a queue's last frame with positive credit,
-  dequeues it 40 cycles before its preamble and checks the credit at 0 until the preamble and
-  below 0 after the frame. Part of the credit difference is the shaper window of the switch,
-  short by about a line clock per frame (see below).
+  late frame and the largest read differences came from the model, which kept a frame in its
+  queue until the first preamble byte. When a 64-byte class 5 frame leaves its queue empty with
+  500 bits of credit, the switch sets the credit to 0 at the dequeue, as specified, and the
+  1,522-byte frame behind it has to wait about 5 us longer for credit. The model now follows
+  the specification (``make model-test`` has a case for it), and a rerun of ``top-cbs`` on it,
+  read when it had reached the gate-list phase, no longer calls that frame late. Three reads at
+  2.956 ms still came about 0.5 us after a class 5 frame arrived, before the model had resolved
+  the frame, so it took the queue as empty. The model now resolves the frames received before it
+  checks a ``CBS_CREDIT`` read, which has not yet run at the top level.
+* The rest of the ``top-cbs`` failure is on the switch's side. Integrating the credit table of
+  the interface specification over the egress capture of that run, with each queue holding a
+  frame from the frame's ingress end, puts the credit of the backlogged class 4 below 0 at 106
+  of its starts and class 5 at 47. Class 4 loses about 9.5 bits a frame and reaches -956 bits at
+  2.62 ms, because backlogged class 4 frames of 679 bytes on the wire start 21.690 us apart where
+  21.728 us are needed. With the send window made 10 ns shorter per frame every start has credit,
+  and 7.5 ns is not enough. Class 5 pairs under the gate list start about 9.4 ns early in the
+  same way, and after a frame that hit the low limit the credit reads about 2.7 bits above the
+  model, as if the window ended early. The rates stay within 0.2 % of the reserved ones. The
+  rerun on the corrected model shows the same, with the model's upper bound at class 4 starts
+  falling from -5.6 bits at 384 us by about 9.5 bits a frame, and the credit-limits phase
+  starting about 216 bits above the model's bound for class 5 after the backlog of the first
+  phase.
 * The model takes a shaped class's queue as emptied when the reader dequeues its last frame, as
   the interface specification says. Because the dequeue comes somewhere within the start
   allowance before the first preamble byte, the model treats the queue as maybe empty from then,
@@ -1099,50 +1115,29 @@ failing it.
   check fails and the new one passes. A variant run by hand, which takes the second frame on the
   path of the pending delimiter, fails the new check. Rerun on a fresh ``tb_top``, ``top-gates``
   (seed 1) ran to its end at 4.48 ms with no bound check failing, and still fails on five
-  disagreements with the model, all on trunk 12. Each of them is a fault of the model. At
+  disagreements with the model, all on trunk 12, and all five are faults of the model. At
   2.31 ms a class 0 frame went ahead of a class 1 frame that would have fitted, but that frame
-  was fourth in its queue, and the head (270 bytes) no longer fitted before its gate closed. The
-  model's order check tests the waiting frame's own length. In the first late cut the express
-  frame's class fitted only in the first 96 ns of each cycle, and the line was busy then, so
-  the frame was not waiting while the fragment was sent. The model took that earlier window as
-  the start of the wait. In the other three the switch cut the fragment 15 data bytes after the
-  express class's gate opened, which is the time its first byte takes to reach the merge
-  sublayer, and the model allowed one byte. "Frame preemption" bounds that time at 250 ns. The
-  bound comes from the buffer grant bound and the reader's stages and has not been measured
-  under a worst case of buffer traffic. The model has not yet been changed, so the test still
-  fails.
-* A frame that is already in the pMAC's intake when preemption stops being active is sent with
-  an SFD. Its transmit timestamp used to be of the express kind while the tracker looked the frame
-  up on the preemptable path, so a requested frame added no entry or gave its timestamp to an
-  express frame taken meanwhile. The transmit capture now takes the kind from the MAC that
-  started the mPacket. ``unit-ts`` sends such frames on every lane and fails with the old rule
-  (2,935 kind errors). No top-level test stops preemption under timestamped traffic, and
-  ``tb_top`` has not yet been rebuilt with the change, so no top-level test has run on it.
-* The shapers and the overrun count take a frame's time on the wire from the codec's sending
-  state on the write side of the transmit FIFO. The line lags the writes by the entries in the
-  FIFO, and that lag is shorter at a frame's start than at its end, so the shaper's window is
-  short by about one line clock per frame in a backlog on a trunk (the case of ``top-cbs``
-  found 7.5 to 10 ns), and by up to four line clocks after an idle line (32 ns on a trunk,
-  1.6 us on a spur). The rates measured by ``top-cbs`` stay within 0.2 %. A fix would follow the
-  FIFO pops that the write half sees, with the enable and pMAC bits kept per entry.
-* A pMAC frame sent with an SFD after preemption stops shows as an express transmission to the
-  scheduler (``sts_tx_pre`` low), so its time on the wire is charged to the class last taken
-  on the express path, in the shaper and in the overrun count.
-* Found by reading and not run: the express path takes a frame while a preemptable mPacket is
-  on the wire, and the frame then waits for the cut, up to ``143 + 64 * addFragSize`` byte times
-  when the rest of the fragment cannot be split. The fit check allows only the start allowance
-  from the choice to the first preamble byte, so such an express frame can still be on the wire
-  when its gate closes, against the rule of "Transmission overrun" that the fit check prevents
-  overruns. ``TX_OVERRUN`` counts it, and no test has shown such a case so far. Either the
-  express need must add the wait for the cut while a preemptable mPacket is on the wire, or the
-  specification must except this case. A list that asserts hold ahead of the express window
-  avoids it.
-* ``top-timestamps`` (seed 1) prints ``timestamp_worst_cycles`` 0.668 and TEST PASSED, but its
-  egress check fails. The test first filled the PTP header, version byte included, with random
-  bytes, so tshark could not read the message type of nine frames. It now writes a version 2
-  header with its message length, and two frames of 65 and 66 bytes still fail, because they are
-  shorter than the body of their message type (3 and 13) and tshark reports them as malformed.
-  The test should draw PTP frames of at least 82 bytes.
+  was fourth in its queue behind a head that no longer fitted before its gate closed, and the
+  model's order check looked at the waiting frame alone. In the first late cut the express
+  frame's class fitted only in the first 96 ns of each cycle, and the express path was busy
+  with another express frame in that window, so the frame was not yet waiting while the
+  fragment was sent. In the other three the switch cut the fragment about 15 data bytes after
+  the express class's gate opened, while the model allowed one byte. The model now takes only
+  the head of a class's queue as offered, judges an express frame's wait from the moment its
+  path is free, and allows the start allowance from a gate opening or a free path to the cut.
+  ``make model-test`` has a case for each, but ``top-gates`` has not been rerun on them.
+* Found by reading the RTL and not run: a frame that is already in the pMAC's intake when
+  preemption stops being active is sent with an SFD, so its transmit timestamp is of the express
+  kind while the tracker looked the frame up on the preemptable path. A requested frame then
+  adds no entry, or its timestamp goes to an express frame taken meanwhile (the bound check
+  flags the second case). A fix would have the transmit capture take the kind from the path of
+  the mPacket the merge sublayer started, rather than from the delimiter byte.
+* ``top-timestamps`` failed its egress check on two PTP frames of 65 and 66 bytes, shorter than
+  the body of their message type (3 and 13), which tshark reports as malformed without a message
+  type. The test now draws PTP frames of 82 bytes or more, enough for the body of every message
+  type. On the present design it passes (seed 1, through ``make``) with
+  ``timestamp_worst_cycles`` 0.621, every phase bin hit and all 308 copies matched by the egress
+  check, in 6 minutes of wall time.
 * The top-level preemption tests (``top-blocking`` and the ``top-preempt_*`` tests) were run only
   against an earlier build of the merge sublayer, whose transmitter inverted the first two mCRC
   bytes and whose receiver expected the last two. There the link partner model refused the
