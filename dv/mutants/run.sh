@@ -22,15 +22,15 @@ run_one() {
   fi
   [ -n "$moved" ] && echo "$moved" > "$copy/moved.out"
 
-  # the copies build without coverage, which would only slow them down
+  # the copies build with the main build's flags, coverage included, so their compiles hit its cache
   local start=$SECONDS
-  if ! make -C "$copy" --no-print-directory -s "build-$test" BUILD="$copy/build" JOBS=1 COVERAGE_FLAGS= \
+  if ! make -C "$copy" --no-print-directory -s "build-$test" BUILD="$copy/build" JOBS=1 \
       > "$copy/build.out" 2>&1; then
     echo -e "$id\tdoes not build"
     return
   fi
   local built=$SECONDS
-  timeout 900 make -C "$copy" --no-print-directory -s "$test" BUILD="$copy/build" JOBS=1 COVERAGE_FLAGS= \
+  timeout 900 make -C "$copy" --no-print-directory -s "$test" BUILD="$copy/build" JOBS=1 \
     > "$copy/run.out" 2>&1
   local rc=$?
   echo "build $((built - start)) s, run $((SECONDS - built)) s" > "$copy/time.out"
