@@ -506,9 +506,10 @@ That is 1,940 to 2,550 core cycles per CPU second for ``top-smoke``, rising as t
 and 1,410 for the traffic slice.
 
 The model's C++ stays at -O1. At -O2 the generated code compiles far more slowly: in a build of
-``tb_top`` with two jobs, each of the two fast-path files took more than 47 minutes of CPU time,
-while the four fast-path files of the -O1 build took 13.6, 7.2, 3.8 and 3.9 minutes of wall time
-in all, which bounds their CPU time. On ``unit-cdc_fifo`` the -O2 model ran in 12.8 s of CPU time
+``tb_top`` with two jobs, the two fast-path files took 47 minutes and more than 67 minutes of CPU
+time (the build was stopped there), while the four fast-path files of the -O1 build took 13.6,
+7.2, 3.8 and 3.9 minutes of wall time, which bounds their CPU time. The run time of ``tb_top`` at
+-O2 was therefore not measured. On ``unit-cdc_fifo`` the -O2 model ran in 12.8 s of CPU time
 against 14.3 s at -O1, in two pairs of runs side by side. A gain of that size on the top-level
 tests does not pay for the longer build, which comes before every test in CI. The slowest -O1
 file holds the largest functions of the model (the sampling of the checkers' values among
