@@ -826,8 +826,9 @@ failing it.
   queue until the first preamble byte. When a 64-byte class 5 frame leaves its queue empty with
   500 bits of credit, the switch sets the credit to 0 at the dequeue, as specified, and the
   1,522-byte frame behind it has to wait about 5 us longer for credit. The model now follows
-  the specification (``make model-test`` has a case for it), and a rerun of ``top-cbs`` on it,
-  read when it had reached the gate-list phase, no longer calls that frame late. Three reads at
+  the specification (``make model-test`` has a case for it), and a rerun of ``top-cbs`` on it
+  (seed 1, to its end at 4.1 ms, 10.5 minutes of wall time) no longer calls any frame late and
+  reports no class order or gate error. It measured the same rates. Three reads at
   2.956 ms still came about 0.5 us after a class 5 frame arrived, before the model had resolved
   the frame, so it took the queue as empty. The model now resolves the frames received before it
   checks a ``CBS_CREDIT`` read, which has not yet run at the top level.
@@ -843,7 +844,8 @@ failing it.
   rerun on the corrected model shows the same, with the model's upper bound at class 4 starts
   falling from -5.6 bits at 384 us by about 9.5 bits a frame, and the credit-limits phase
   starting about 216 bits above the model's bound for class 5 after the backlog of the first
-  phase.
+  phase. In all, 135 starts without credit and 169 ``CBS_CREDIT`` reads differ from the model,
+  the switch's credit always the higher.
 * The model takes a shaped class's queue as emptied when the reader dequeues its last frame, as
   the interface specification says. Because the dequeue comes somewhere within the start
   allowance before the first preamble byte, the model treats the queue as maybe empty from then,
