@@ -873,7 +873,9 @@ failing it.
   the express class's gate opened, while the model allowed one byte. The model now takes only
   the head of a class's queue as offered, judges an express frame's wait from the moment its
   path is free, and allows the start allowance from a gate opening or a free path to the cut.
-  ``make model-test`` has a case for each, but ``top-gates`` has not been rerun on them.
+  ``make model-test`` has a case for each. On the corrected model ``top-gates`` (seed 1, through
+  ``make``) passes with no model error, all 716 copies matched by the egress check and the
+  mPacket check clean (240 mPackets on trunk 12), in 11.7 minutes of wall time.
 * Found by reading the RTL and not run: a frame that is already in the pMAC's intake when
   preemption stops being active is sent with an SFD, so its transmit timestamp is of the express
   kind while the tracker looked the frame up on the preemptable path. A requested frame then
