@@ -472,8 +472,8 @@ simulations, the three parts took 22.5, 22.9 and 18.0 minutes of wall time, all 
 ``frer_duplicates`` and ``frer_losses`` at 0. ``top-stream_id`` was not rerun on this build. On
 the present design ``top-frer_cases`` and ``top-qci`` (seed 1) pass with their egress checks (46
 and 34 copies). Each simulates 10 ms and took about 61 minutes of wall time, 31 minutes of it on
-the CPU, side by side on the shared machine, so they need a lightly loaded machine to stay within
-the 45-minute limit of CI.
+the CPU, side by side on the shared machine. Coverage adds about a quarter to that, so the
+wall-clock limit of a top-level test is 60 minutes.
 
 The testbench cannot provoke ``TX_UNDERRUN`` from the pins, and it sends no oversize frame on a
 spur because one takes 1.2 ms. The full-size top simulates a few thousand core cycles per
@@ -483,7 +483,7 @@ Run time
 ~~~~~~~~
 
 ``tb_top`` is built once per build folder, and ``make test`` then runs eight tests side by side,
-the top-level tests first and the longest of them first, each with a wall-clock limit of 45
+the top-level tests first and the longest of them first, each with a wall-clock limit of 60
 minutes. A profile of ``top-smoke`` (perf at 499 Hz over 40 s of the run) shows where the time
 goes:
 

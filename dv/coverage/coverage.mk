@@ -2,7 +2,11 @@
 
 COVERAGE_FLAGS ?= --coverage-line --coverage-user dv/coverage/coverage.vlt
 VFLAGS    += $(COVERAGE_FLAGS)
-TOP_FLAGS += $(COVERAGE_FLAGS)
+
+# tb_top counts only the cover properties. With line coverage its build did not finish within
+# two hours on the shared machine, which CI cannot afford.
+TOP_COVERAGE_FLAGS ?= --coverage-user dv/coverage/coverage.vlt
+TOP_FLAGS += $(TOP_COVERAGE_FLAGS)
 
 .PHONY: coverage
 

@@ -204,11 +204,18 @@ def main():
         hit = sum(1 for count in table.values() if count > 0)
         return hit, len(table), 100.0 * hit / max(len(table), 1)
 
+    # RTL files that no run instrumented are not in the figures, so they are listed
+    measured = {filename for filename, _ in lines} | {filename for filename, *_ in arms}
+    unmeasured = [path for path in sorted(glob.glob("rtl/**/*.v", recursive=True))
+                  if path not in measured and not any(fnmatch.fnmatch(path, rule["glob"])
+                                                      and rule["first"] is None for rule in rules)]
+
     line_hit, line_total, line_pct = figure(lines)
     arm_hit, arm_total, arm_pct = figure(arms)
     print(f"line coverage    {line_pct:5.1f} %  ({line_hit} of {line_total} lines)")
     print(f"branch coverage  {arm_pct:5.1f} %  ({arm_hit} of {arm_total} branches)")
     print(f"excluded points  {skipped}")
+    print(f"RTL files without line coverage data ({len(unmeasured)}): {' '.join(unmeasured) or 'none'}")
     for rule in rules:
         if rule["points"] == 0:
             print(f"  exclusion {rule['where']} matches no point")
@@ -234,6 +241,14 @@ def main():
     for name, pct in (("coverage-lines", line_pct), ("coverage-branches", arm_pct)):
         if pct < TARGET and not known_issue(args.known, name):
             failures.append(f"{name} {pct:.1f} % is below {TARGET:.0f} %")
+
+    if unmeasured and not known_issue(args.known, "coverage-files"):
+        failures.append(f"coverage-files {len(unmeasured)} RTL files have no line coverage data")
+    line_tops = [run for run in runs if os.sep + "top" + os.sep in run and
+                 any(fields.get("t") != "user" and not fields.get("page", "").startswith("v_user")
+                     for fields, _ in read_dat(run).values())]
+    if not line_tops and not known_issue(args.known, "coverage-top"):
+        failures.append("coverage-top no top-level run carries line coverage")
 
     plan = read_plan(args.plan)
     ids, sources = read_cover_map(args.cover_points)

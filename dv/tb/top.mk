@@ -6,7 +6,7 @@ TOP_SRC   = $(shell find rtl dv/tb dv/sva dv/model -type f \( -name '*.v' -o -na
                 -o -name '*.vh' -o -name '*.c' -o -name '*.h' -o -name '*.f' \))
 TOP_FLAGS = --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
             --x-assign unique --x-initial unique -O2 -CFLAGS -O1
-TOP_TIMEOUT ?= 2700
+TOP_TIMEOUT ?= 3600
 TOP_RUN   = +seed=1 +verilator+rand+reset+2 +verilator+seed+1
 
 # The cases test replays generated stimulus, one capture folder per case. Spur traffic runs at
