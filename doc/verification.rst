@@ -789,7 +789,7 @@ main build, so the ``unit-bqm`` rows go first. These figures were taken with ``J
 the shared machine at a load average of 19 to 28 on 8 cores. The two uncached builds of
 ``unit-bqm`` ran side by side, and ungrouped files cost about 6 % more CPU time there.
 
-==============================================  ==========  ========  =================
+==============================================  ==========  ========  ========================
 Build                                           Wall time   CPU time  Compiles from the cache
 ==============================================  ==========  ========  ========================
 ``unit-cdc_fifo``, no cache                     154 s                 none
@@ -804,7 +804,7 @@ and took 337 s with the eqy proofs (load 28). ``make mutants ROWS="M26 M28" JOBS
 that held the ``unit-bqm`` build of the tree, killed both rows with builds of 35 and 26 s and took
 119 s with the proofs (load 10). A build error still counts as a survivor, and so does the
 runner's wall-clock limit, which the cache does not change.
-=======
+
 Code coverage
 -------------
 
