@@ -808,13 +808,21 @@ runner's wall-clock limit, which the cache does not change.
 Code coverage
 -------------
 
-Every unit testbench and ``tb_top`` are built with Verilator's line coverage and with
-``--coverage-user`` for the cover properties of the bound checkers, so each run of ``make test``
-leaves a ``coverage.dat`` in its test folder. Only the RTL is instrumented.
-``dv/coverage/coverage.vlt`` turns line coverage off for the testbench, the checkers and the
-reference model, which keep only their cover properties. A test that stops on a failed assertion
-or runs into its wall-clock limit writes no ``coverage.dat``, while one that fails its own checks
-still reaches ``$finish`` and writes it.
+Every unit testbench is built with Verilator's line coverage and with ``--coverage-user`` for the
+cover properties of the bound checkers, and ``tb_top`` with the cover properties only. Each run
+of ``make test`` then leaves a ``coverage.dat`` in its test folder. ``dv/coverage/coverage.vlt``
+turns line coverage off for the testbench, the checkers and the reference model, so only the
+RTL has line points. A test that stops on a failed assertion or runs into its wall-clock limit
+writes no ``coverage.dat``, while one that fails its own checks still reaches ``$finish`` and
+writes it.
+
+``tb_top`` carries no line points because its build with them takes too long. On the shared
+machine, with two compile jobs and a load average of 20 to 30, it had not finished after 1 hour
+50 minutes and was stopped, against about an hour for the same build without coverage. The
+instrumented model has one C++ file of 8.7 MB that takes over half an hour of CPU time alone.
+So the line and branch figures come from the unit testbenches, and ``make coverage`` lists the
+RTL files that no unit testbench builds. It fails while no top-level run carries line coverage
+or a file has no data, unless ``coverage-top`` and ``coverage-files`` are listed known issues.
 
 ``make coverage`` merges the files with ``verilator_coverage``, keeps the points of ``rtl/``,
 drops the excluded ones and prints the line and branch figures and every row of the cover point
@@ -866,11 +874,8 @@ Cost
 
 Coverage slows the simulation down. ``unit-gate`` (seed 1, 6 ms of simulated time) took 57.3 s of
 CPU time with coverage and 45.0 s without it, about 27 % more, in two runs side by side on the
-shared machine (108 s and 89 s of wall time). The tree copies of ``make mutants`` build without
-coverage, because their runs only need a verdict. The same comparison on a short top-level test has
-not been made, because ``tb_top`` with coverage was not built in time for it on the shared machine.
-The top-level testbench spends much of its time in the testbench and the reference model, which
-carry no line points, so its share should be smaller.
+shared machine (108 s and 89 s of wall time). The tree copies of ``make mutants`` build with the
+same flags as the main build, so that their compiles come from its cache.
 
 Results
 ~~~~~~~
