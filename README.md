@@ -102,7 +102,7 @@ of setup slack before placement.
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint elab test formal mutants coverage
+make lint elab test coverage formal mutants
 ```
 
 | Target | What it does |
@@ -111,7 +111,7 @@ make lint elab test formal mutants coverage
 | `make elab` | Yosys reads the design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | the reference model's own test, the register header check, every unit testbench and every top-level test, ending with `N passed, N failed` |
 | `make formal` | SymbiYosys proofs of reassembly at two ports (fragment-count order, nothing lost or duplicated), unbounded by k-induction, and their cover run |
-| `make coverage` | line and branch coverage of the RTL and the hits of the test plan's cover points, from the runs of `make test`, with every exclusion and its reason in `dv/coverage/exclusions.txt` |
+| `make coverage` | line and branch coverage of the RTL from the unit testbenches, and the hits of the test plan's cover points from every test, out of the data `make test` leaves, with every exclusion and its reason in `dv/coverage/exclusions.txt` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/equiv` |
 | `make model` | the Murphi models of the merge link and the FRER pipeline (outside CI) |
 | `make synth`, `make pnr`, `make gate` | synthesis and timing, layout, and the gate-level reset check (outside CI) |
@@ -119,6 +119,6 @@ make lint elab test formal mutants coverage
 The tools are Verilator 5.052, slang, Yosys 0.69 with its slang frontend, Python 3 with scapy,
 tshark and zlib, and for the flow targets OpenROAD-flow-scripts with the ASAP7 platform.
 `.ci/run` installs the Debian packages (`tshark`, `zlib1g-dev`, `python3-scapy`, `ccache`) and
-expects the EDA tools (Verilator, slang, Yosys, SymbiYosys) on the path. It runs lint, elab and
-formal while `tb_top` builds, then test and mutants. Testbench C++ goes through ccache when it is
-installed, with the cache in the build folder. scapy comes from Debian's `python3-scapy`.
+expects the EDA tools (Verilator, slang, Yosys, SymbiYosys) on the path. Testbench C++ goes
+through ccache when it is installed, with the cache in the build folder, and the tree copies of
+`make mutants` compile from that cache. scapy comes from Debian's `python3-scapy`.
