@@ -919,329 +919,226 @@ These cases are fixed now and wait for their units:
 Known issues
 ------------
 
-Each line is a test that fails today, a target that is missed, or a weakness found by a probe or
-by reasoning. Failing tests listed in ``dv/tests/known_issues.txt`` run in ``make test`` without
-failing it.
+Each item is a test that fails or has not yet run on the present design, a target that is
+missed, or a weakness of the design or of its checks. Failing tests listed in
+``dv/tests/known_issues.txt`` run in ``make test`` without failing it.
 
-* A transmit reset released while the PHY runs no transmit clock used to leave the port up
-  for good, with one frame stuck in each intake and admission refusing the rest. The port now
-  reads down again after a recover window of 64 nominal line clocks (interface specification,
-  "Resets"). ``unit-spur_mac`` and ``unit-trunk_mac`` fail on the old design ("port still up")
-  and pass on the new one, the spur showing the port up for 25,609.7 ns and the trunk for
-  520.0 ns after the release.
-* The allocation, link and frame-info picks of the buffer manager and the release and dequeue
-  picks of its queue manager now keep a pick until it is granted. Before, a pick that met hold
-  was dropped, and with two clients and hold every other cycle one client got no grant at all
-  (``unit-bqm_pick``, where the bound check fails on the old pick at 5 grants to the other
-  client). ``unit-bqm`` passes with the new check on the old picks as well, because its storm
-  never holds a pick that often, so it does not show the fault. The bound check allows a waiting client at most N grants to the other clients, so it
-  bounds the share but not the wait in cycles, which depends on how often hold comes, and no
-  cycle bound is documented for these picks. A dequeue pick whose queue is busy now waits for it
-  (three cycles at most) rather than giving way to another reader. The keep select sits behind
-  the issue decision of the queue manager, about two gate levels on a path already close to the
-  budget, and has not been timed by synthesis.
-* Several bound-checker properties still restate the RTL they check and cannot fail: in the FRER
-  checker ``a_frame_slot``, ``a_bg_slot``, ``a_no_entry_in_hold``, ``a_frames_after_init``,
-  ``a_write_stage2``, ``a_hold_frame`` and ``a_result``, in the Qci checkers ``a_take_slot``,
-  ``a_frame_slot``, ``a_sw_slot``, ``a_bg_slot``, ``a_bg_every_round``, ``a_refresh_sweep``,
-  ``a_read_priority`` and ``a_step_stops``, in the stream identification checker ``a_latency``
-  and ``a_cfg_ack``, and in the scheduler checker ``a_pre_no_hold`` and
-  ``a_pre_elig_only_active``. The two priority trees are checked against a lowest-hit reference
-  and every recovered frame must fall in exactly one recovery case, but the history and
-  ``RecovSeqNum`` updates and the order of the Qci checks rely on the unit and top-level tests
-  alone.
-* The fixes of the transmit reset release, the buffer manager's picks, the FRER timer writes
-  and the R-TAG wire length, and the new bound checks, were run in their unit tests,
+Failing or not yet run tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The fixes of the transmit reset release, the buffer manager's picks, the FRER timer writes and
+  the R-TAG wire length, and the new bound checks, were run in their unit tests,
   ``make model-test``, ``make lint`` and ``make elab`` only. ``top-smoke``, ``top-reset_port``,
-  ``top-reset_tx_release``, ``top-stream_id`` and ``top-frer_cases`` have not been run on them,
-  because no ``tb_top`` build could finish in time on the shared machine.
-* Two more paths are estimated over the budget of 12 to 14 gate levels by a count, not by
-  synthesis: FRER stage 2 into ``ev_valid`` (the sequence distance compare, the case decode,
-  the 32-bit lost mask and its OR, about 15 to 17 levels, with the history shift in the same
-  cycle), and the stream identification key, which fans out to 128 comparators and adds 3 to 4
-  levels of buffering to the 60-bit compare. Registering the lost mask and a copy of the key per
-  group of 32 entries would remove both.
-* The mCRC is built as the interface specification defines it, the FCS of the fragment with its
-  last two bytes on the wire inverted, in the switch, the link partner model and the reference
-  model alike. tshark's fpp dissector checks the mCRC with the first two bytes inverted instead,
-  so it calls every mCRC of the switch bad. Which reading of Clause 99 a real link partner
-  follows has not been checked against one.
-* The fit check looks at the next four gate events only, so a class that stays open across more
-  than four short entries is held back more than it needs to be.
-* The gate window runs dry when five or more entries in a row are each shorter than the
-  walker's step of 8 cycles, which needs a time bus faster than 5 ns a cycle (for example entries
-  of 50 ns at 25 ns a cycle). The fit check then holds back frames until the walker catches up.
-  The interface specification ("Gate control lists") limits the gate timing rules to 5 ns a
-  cycle, so this is the specified behaviour. A probe with open gates in bursts of 200
-  to 300 ns entries at 100 ns a cycle showed it, and the ``unit-gate`` case for mutant M36 keeps
-  every gate closed during its bursts to avoid it. No test runs 40 ns entries at 5 ns a cycle,
-  the edge of the rule.
-* Two scheduler paths are doubtful at 400 MHz on ASAP7, by a count of about 22 to 26 gate
-  levels, and have not been timed by synthesis: the countdown of each gate window slot (a 34-bit
-  subtract ahead of the shift, swap and append muxes), and a shaper's credit step (a 21-bit add
-  ahead of the signed limit compares and their muxes). The fit check's byte-time product, the
-  shaper's sign test and the distance the window's walker appends were reworked to one add each.
-  The timestamp compensation and the change-time distance are already split into stages of one
-  32-bit add each.
+  ``top-reset_tx_release``, ``top-stream_id`` and ``top-frer_cases`` have not been run on them.
+* The merge sublayer no longer starts a continuation or a new preemptable frame at the end of a
+  gap while the express reader is still bringing the first byte of a waiting express frame. No
+  ``tb_top`` with this fix has been built, so no top-level test has run on it.
+  ``top-preempt_corners``, ``top-preempt_errors`` and ``top-preempt_resets`` passed (seed 1) on
+  the design before it, and ``top-blocking`` is described next.
+* On the design before that fix, one run of ``top-blocking`` (seed 1) printed
+  ``blocking_spur_ns`` 180909 against the target of 125 us, and ``blocking_trunk_ns`` 1211. An
+  express frame on spur 0 waited behind an SMD-S that started after the express frame was ready,
+  and was cut only after 119 data bytes. Another run on the same design passed with
+  ``blocking_spur_ns`` 113711, the worst case of the bound, because it never had a second express
+  frame arrive while the first was on the wire, which the race needs. The test does not force that
+  race, and the 116.6 us directed worst case given in "Measured results" of the Inconnu-TSN
+  overview comes from ``unit-merge``, not from a top-level run.
+* ``top-preempt_random_1`` to ``_3`` (seed 1) never ended on the design before the express-order
+  fix. Their wait for the end of the traffic has been corrected, but the test has not been rerun,
+  so the wall times of its three parts against the 12-minute aim have not been measured. In the
+  traffic they did send, the model flagged three express frames that waited behind a continuation
+  started after they had arrived. These were on spur 7 in parts 1 and 2, 64.8 and 12.2 us past the
+  latest start the model allows, and on spur 11 in part 1, 142.4 us, where the frame may have
+  arrived just before the continuation. They match the fault fixed above.
+* ``top-reset_tx_release`` (seed 1) fails, although its sweep agrees with the transmit reset rule
+  of the interface specification ("Resets"). Over 140 trials on trunk 13 a ``PORT_CTRL`` enable
+  saves the frame up to 134.4 ns after its last byte and drops it from 137.0 ns, and a reset
+  release saves it up to 127.5 ns and drops it from 130.0 ns, within the 10 ns the reset takes to end, and
+  ``PORT_STATUS`` reads right during and after the reset. The model held no copy of one frame that
+  the enable sweep saved (at 518.9 us), which is not yet explained. The test never ended after its
+  sweep, because Verilator gives a process forked with ``join_none`` copies of the task's local
+  variables and the spur streams never saw the stop flag. The flag and the stream count are now
+  members of the test class and the test has a time limit of 3 ms, but it has not been rerun on
+  either change.
+* ``top-cbs`` (seed 1, to its end at 4.1 ms) measured 100.081 and 250.359 Mb/s for the classes
+  reserved 100 and 250 Mb/s, within the 1 % of the test, and fails on disagreements with the
+  model. In all, 135 starts without credit and 169 ``CBS_CREDIT`` reads differ from the model,
+  the switch's credit always the higher, which is the shaper fault under "Scheduled traffic and
+  shapers" below. Three reads at 2.956 ms came about 0.5 us after a class 5 frame arrived, before
+  the model had resolved the frame, so it took the queue as empty. The model now resolves the
+  frames received before it checks a ``CBS_CREDIT`` read, which has not yet run at the top level.
+* The reference model now times each verify wait from ``verifyTime`` to ``verifyTime`` plus 1 ms,
+  as the specification and the switch do, and keeps a failed verification failed across a
+  transmit reset. ``make model-test`` covers both, but neither change has yet been run at the top
+  level.
+
+Forwarding, buffers and streams
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The allocation, link and frame-info picks of the buffer manager and the release and dequeue
+  picks of its queue manager keep a pick until it is granted. Their bound check allows a waiting
+  client at most N grants to the other clients, so it bounds the share but not the wait in cycles,
+  which depends on how often hold comes. No cycle bound is documented for these picks. The storm
+  of ``unit-bqm`` never holds a pick often enough to starve a client, so the starvation is shown
+  by ``unit-bqm_pick`` and not by ``unit-bqm``.
+* A dequeue pick whose queue is busy waits for it (three cycles at most) rather than giving way to
+  another reader.
 * A frame of a stream adds 4 to 7 cycles to the frame-end decision stage, and a frame that waits
-  for its meter holds back Qci intake for the frames behind it, so the frame-end pipeline keeps
-  its rate of one frame every 4 cycles only on average, not for every mix of streams.
+  for its meter holds back Qci intake for the frames behind it. The frame-end pipeline therefore
+  keeps its rate of one frame every 4 cycles only on average, not for every mix of streams.
+* Stream identification entries have no ingress-port mask, and yellow frames of a meter are not
+  marked with DEI.
 * Timestamps are within one core cycle with a synchronizer model whose first stage resolves late
   only for a change within 50 ps of the clock edge (``unit-ts``). With the wider window of the
   FIFO testbench's model the worst error reaches about 3.9 ns.
-* The host port's shapers take "transmit active" from its reader's busy signal, which is an
-  approximation of the time the frame spends in the extraction buffer.
-* Stream identification entries have no ingress-port mask, and yellow frames of a meter are not
-  marked with DEI.
-* The full-size top simulates at about 2,400 to 3,000 core cycles a second on an idle machine
-  (about 6 us of simulated time per second of wall time), a quarter of the speed before the
-  preemptable paths, gates, timestamps and stream units were added, and two to four times slower
-  on a loaded one. The long tests are therefore split into parts on their own seeds that run
-  side by side: the random preemption test and the replication target in three parts each, and
-  the gate cases in two. ``top-blocking``, ``top-preempt_errors`` and the replication parts still
-  took 16 to 26 minutes each on the shared machine.
-* The longest top-level test alone sets the time of a CI run, and the aim of about 30 minutes is
-  not reached. ``top-qci`` meters its streams for 8 ms of simulated time, which is 3.2 million
-  core cycles, or about 18 to 22 minutes at the idle speed and 21 to 38 minutes at the 1,410 to
-  2,550 core cycles per CPU second measured on the shared machine. It comes after the build of
-  ``tb_top``, which took 910 s at 4 jobs on the shared machine, so the run cannot end before
-  about 33 minutes even if every other test fits beside it. ``top-qci``, ``top-frer_cases`` and
-  ``top-stream_id`` (each with a 25 ms watchdog) should be split into parts on their own seeds as
-  the replication target was, with the 8 ms meter phase of ``top-qci`` as a part of its own,
-  which keeps every target. Their simulated lengths have not been measured on the present design.
-* There is no ``make coverage`` yet, so the line and branch coverage of the RTL (target 90 %)
-  has not been measured, and CI runs lint, elab, test, formal and mutants only.
 
-* The coverage figures of Code coverage come from every unit testbench and no top-level test. The
-  other top-level tests have not yet run on a coverage build, so the cover points that only
-  they reach read "not run" and ``make coverage`` fails on them in that data. The figures may
-  still move once the whole of ``make test`` has run with coverage.
-* Five cover points have no cover property or counting log line yet: the class 7 frame
-  enqueued during a spur's gap, the request on the last nibble of a frame, the 40 ns window
-  shorter than a frame, the SetAndHoldMAC close 70 us after the window opens and the copy
-  refused at admission while the other path's copy passes. They are listed in
-  ``dv/tests/known_issues.txt``.
-* Coverage costs about 27 % more CPU time in ``unit-gate``. CI already takes about 106
-  of its 120 minutes, and a run of ``.ci/run`` with coverage has not been timed, so it may now
-  run past its limit.
-* The cover properties of the gate engine (its swaps, hold, PTP steps and 40 ns entries) and of
-  an R-TAG behind a VLAN tag, and the issue-stage half of the flush race, were added after
-  ``tb_top`` was built for the runs above. They have run in the unit testbenches only.
-* The Murphi models were not rerun after the RTL of the merge sublayer and FRER was written.
-* A rehearsal of ``.ci/run`` from a clean clone with an empty ``HOME`` was started on the
-  integrated tree before the last fixes of the merge sublayer, the timestamp test and mutant M36,
-  on a machine that was running other builds and simulations at the same time. It passed
-  ``make lint`` and ``make elab`` and built ``tb_top`` in about 27 minutes. In 48 minutes of
-  top-level tests, eight at a time, ``top-frer_replication_1`` to ``_3``, ``top-stream_id``,
-  ``top-gate_cases`` and ``top-gate_spur`` passed, ``top-gates`` and ``top-blocking`` failed as
-  listed, and ``top-qci``, ``top-frer_cases``, ``top-preempt_random_1`` and ``_2`` ran into the
-  45-minute wall-clock limit (``top-qci`` and ``top-frer_cases`` passed within it in the
-  previous CI run, and the random parts have not been timed on an idle machine). The
-  rehearsal was then stopped to free the machine for runs on the present design, so its total time
-  and the CI time aim of 45 minutes have not been shown, and the other tests of that tree were
-  not run in it.
-* ``make synth`` of the feature-complete design was started twice, the second time with the
-  packet buffer's bank registers, and neither run finished: the second ended in Yosys's ABC
-  mapping after more than two hours on a loaded machine. The full-size timing figure, the cell
-  and macro counts and ``make gate`` on the new netlist are therefore missing. The best figure
-  is still the +1.35 ns of setup slack before placement of the design before frame preemption.
-  The gate-level testbench, with its new flood step, was run only on the RTL in Icarus. The
-  layout build (``make pnr``) was not rerun.
-* Metastability in the FIFO reset handshake is simulated only by a synchronizer model that
-  resolves one edge late. The handshake has no Murphi model yet.
-* ``top-reset_tx_release`` failed on the design before the transmit reset got its end rule in
-  the interface specification, where a trunk stayed down for about 92 ns after its release. A
-  rerun (seed 1) on the design with the rule agrees with it. Over 140 trials on trunk 13 a
-  ``PORT_CTRL`` enable saves the frame up to 134.4 ns after its last byte and drops it from
-  137.0 ns, and a reset release saves it up to 127.5 ns and drops it from 130.0 ns, within the
-  10 ns the reset takes to end, and ``PORT_STATUS`` reads right during and after the reset. The
-  test still fails. The model held no copy of one frame that the enable sweep saved (at
-  518.9 us), which is not yet explained. The test also never ended after its sweep, because its
-  spur streams did not see the stop flag. Verilator gives a process forked with ``join_none``
-  copies of the task's local variables, so the streams ran on to the watchdog. The flag and the
-  stream count are now members of the test class, and the test has a time limit of 3 ms, but it
-  has not been rerun on either change.
-* A trunk's transmit reset is covered at the port (``unit-trunk_mac`` offers a frame in the
-  third core cycle after the release).
-* After placement, the packet buffer's write enable reached 24 macros across about 400 um with
-  only 0.21 ns of slack (``make pnr``, before clock tree and routing). Every bank now registers
-  its own copy of the access, but the layout build has not been rerun to confirm the gain.
+Scheduled traffic and shapers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The credit-based shaper lets a backlogged class start slightly early. In ``top-cbs`` the
+  backlogged class 4 frames of 679 bytes on the wire start 21.690 us apart where 21.728 us are
+  needed, so class 4 loses about 9.5 bits of credit a frame and reaches -956 bits at 2.62 ms.
+  Integrating the credit table of the interface specification over the egress capture, with each
+  queue holding a frame from the frame's ingress end, puts the credit of class 4 below 0 at 106 of
+  its starts and of class 5 at 47. Class 5 pairs under the gate list start about 9.4 ns early in
+  the same way, and after a frame that hit the low limit the credit reads about 2.7 bits above the
+  model, as if the send window ended early, and the credit-limits phase starts about 216 bits above
+  the model's bound for class 5 after the backlog of the first phase. A send window 10 ns shorter
+  per frame would give every start credit, and 7.5 ns would not, while the rates stay within
+  0.2 % of the reserved ones.
+* The fit check looks at the next four gate events only, so a class that stays open across more
+  than four short entries is held back more than it needs to be.
+* The gate window runs dry when five or more entries in a row are each shorter than the walker's
+  step of 8 cycles, which needs a time bus faster than 5 ns a cycle (for example entries of 50 ns
+  at 25 ns a cycle). The fit check then holds back frames until the walker catches up. The
+  interface specification ("Gate control lists") limits the gate timing rules to 5 ns a cycle, so
+  this is the specified behaviour, and the ``unit-gate`` case for mutant M36 keeps every gate
+  closed during its bursts to avoid it. No test runs 40 ns entries at 5 ns a cycle, the edge of
+  the rule.
+* The host port's shapers take "transmit active" from its reader's busy signal, which only
+  approximates the time the frame spends in the extraction buffer.
+
+Frame preemption
+~~~~~~~~~~~~~~~~
+
+* The mCRC is built as the interface specification defines it, the FCS of the fragment with its
+  last two bytes on the wire inverted, in the switch, the link partner model and the reference
+  model alike. The fpp dissector of tshark inverts the first two bytes instead, so it calls every
+  mCRC of the switch bad. Which reading of Clause 99 a real link partner follows has not been
+  checked against one.
+* The merge sublayer holds the port's ``tx_active`` high for verify and respond mPackets too,
+  while the scheduler's port contract requires it low for them. The scheduler then takes a verify
+  or respond as a frame of the last express class, so that class's shaper is charged 72 byte times,
+  and a close of that class's gate during it can count ``TX_OVERRUN`` for a frame that does not
+  exist. ``tx_active`` should stay low while a verify or respond is sent. This was found by
+  reading the RTL and is not fixed.
+* A running preemptable fragment is cut for any valid byte at the eMAC intake, including the
+  bytes of an underrun express frame that the intake only drains. The preemptable frame then costs
+  one needless fragment. The cut should ignore the intake while it drains. This was found by
+  reading the RTL and is not fixed.
+* A frame that is already in the pMAC's intake when preemption stops being active is sent with an
+  SFD, so its transmit timestamp is of the express kind while the tracker looked the frame up on
+  the preemptable path. A requested frame then adds no entry, or its timestamp goes to an express
+  frame taken meanwhile (the bound check flags the second case). The transmit capture should take
+  the kind from the path of the mPacket the merge sublayer started, not from the delimiter byte.
+  This was found by reading the RTL and has not been run.
 * A dropped final fragment keeps its reassembly context open, and the frame's cells with the
   preemptable writer, until the next start fragment or receive reset, as the rules require.
 * A link partner that floods a trunk with mPackets of a few bytes can raise reassembly events
-  faster than the MIB takes them. A pending count then overflows and the event is lost. The
-  bound checker flags it, and no test drives such a flood.
-* ``top-gate_cases`` and ``top-gate_spur`` pass (seed 1, with their egress and mPacket checks),
-  on an integration build, in the rehearsal of the CI run described below, and again on the
-  present design through ``make``, in 22.6 and 16.9 minutes of wall time on the shared machine.
-* Frames that started before a close made by a 40 or 72 ns entry and ran past it were a fault of
-  the switch, which offered a frame reaching an empty queue on the fit result of the previous
-  head. With the fix, the short-entry case of ``top-gate_cases`` passes and the ``top-gates`` rerun
-  shows no such start.
-* ``top-cbs`` (seed 1) measured 100.081 and 250.359 Mb/s for the classes reserved 100 and
-  250 Mb/s, within the 1 % of the test, and still fails on model disagreements: starts the model
-  takes as without credit or with the gate closed in the phase under a gate list, ``CBS_CREDIT``
-  reads that differ from the model, and one frame 5.05 us after the model's latest start. The
-  late frame and the largest read differences came from the model, which kept a frame in its
-  queue until the first preamble byte. When a 64-byte class 5 frame leaves its queue empty with
-  500 bits of credit, the switch sets the credit to 0 at the dequeue, as specified, and the
-  1,522-byte frame behind it has to wait about 5 us longer for credit. The model now follows
-  the specification (``make model-test`` has a case for it), and a rerun of ``top-cbs`` on it
-  (seed 1, to its end at 4.1 ms, 10.5 minutes of wall time) no longer calls any frame late and
-  reports no class order or gate error. It measured the same rates. Three reads at
-  2.956 ms still came about 0.5 us after a class 5 frame arrived, before the model had resolved
-  the frame, so it took the queue as empty. The model now resolves the frames received before it
-  checks a ``CBS_CREDIT`` read, which has not yet run at the top level.
-* The rest of the ``top-cbs`` failure is on the switch's side. Integrating the credit table of
-  the interface specification over the egress capture of that run, with each queue holding a
-  frame from the frame's ingress end, puts the credit of the backlogged class 4 below 0 at 106
-  of its starts and class 5 at 47. Class 4 loses about 9.5 bits a frame and reaches -956 bits at
-  2.62 ms, because backlogged class 4 frames of 679 bytes on the wire start 21.690 us apart where
-  21.728 us are needed. With the send window made 10 ns shorter per frame every start has credit,
-  and 7.5 ns is not enough. Class 5 pairs under the gate list start about 9.4 ns early in the
-  same way, and after a frame that hit the low limit the credit reads about 2.7 bits above the
-  model, as if the window ended early. The rates stay within 0.2 % of the reserved ones. The
-  rerun on the corrected model shows the same, with the model's upper bound at class 4 starts
-  falling from -5.6 bits at 384 us by about 9.5 bits a frame, and the credit-limits phase
-  starting about 216 bits above the model's bound for class 5 after the backlog of the first
-  phase. In all, 135 starts without credit and 169 ``CBS_CREDIT`` reads differ from the model,
-  the switch's credit always the higher.
-* The model takes a shaped class's queue as emptied when the reader dequeues its last frame, as
-  the interface specification says. Because the dequeue comes somewhere within the start
-  allowance before the first preamble byte, the model treats the queue as maybe empty from then,
-  and treats a queued frame as maybe dequeued once the line is past the last burst it has been
-  told of. Two points that the specification has since settled are still checked loosely. The
-  model accepts either count of ``MM_HOLD`` when a SetAndHoldMAC entry follows a release by less
-  than the hold lead, and it allows no extra delay for an event after an entry shorter than one
-  step of the time bus.
-* ``top-gates`` (seed 1) stopped at 1.024 ms on the transmit tracker's bound check
-  ``a_start_after_stamp``. The check allowed no frame to be taken on either path while the port
-  had a transmit delimiter pending, but timestamps are paired with frames by kind, and the
-  express intake may take the next express frame while a preemptable fragment's SMD-S is on its
-  way. The check now fails only when the pending delimiter's timestamp is of the kind of the path
-  that took the frame. ``unit-ts`` has a case with such overlaps on both paths, which the old
-  check fails and the new one passes. A variant run by hand, which takes the second frame on the
-  path of the pending delimiter, fails the new check. Rerun on a fresh ``tb_top``, ``top-gates``
-  (seed 1) ran to its end at 4.48 ms with no bound check failing, and still fails on five
-  disagreements with the model, all on trunk 12, and all five are faults of the model. At
-  2.31 ms a class 0 frame went ahead of a class 1 frame that would have fitted, but that frame
-  was fourth in its queue behind a head that no longer fitted before its gate closed, and the
-  model's order check looked at the waiting frame alone. In the first late cut the express
-  frame's class fitted only in the first 96 ns of each cycle, and the express path was busy
-  with another express frame in that window, so the frame was not yet waiting while the
-  fragment was sent. In the other three the switch cut the fragment about 15 data bytes after
-  the express class's gate opened, while the model allowed one byte. The model now takes only
-  the head of a class's queue as offered, judges an express frame's wait from the moment its
-  path is free, and allows the start allowance from a gate opening or a free path to the cut.
-  ``make model-test`` has a case for each. On the corrected model ``top-gates`` (seed 1, through
-  ``make``) passes with no model error, all 716 copies matched by the egress check and the
-  mPacket check clean (240 mPackets on trunk 12), in 11.7 minutes of wall time.
-* Found by reading the RTL and not run: a frame that is already in the pMAC's intake when
-  preemption stops being active is sent with an SFD, so its transmit timestamp is of the express
-  kind while the tracker looked the frame up on the preemptable path. A requested frame then
-  adds no entry, or its timestamp goes to an express frame taken meanwhile (the bound check
-  flags the second case). A fix would have the transmit capture take the kind from the path of
-  the mPacket the merge sublayer started, rather than from the delimiter byte.
-* ``top-timestamps`` failed its egress check on two PTP frames of 65 and 66 bytes, shorter than
-  the body of their message type (3 and 13), which tshark reports as malformed without a message
-  type. The test now draws PTP frames of 82 bytes or more, enough for the body of every message
-  type. On the present design it passes (seed 1, through ``make``) with
-  ``timestamp_worst_cycles`` 0.621, every phase bin hit and all 308 copies matched by the egress
-  check, in 6 minutes of wall time.
-* The top-level preemption tests (``top-blocking`` and the ``top-preempt_*`` tests) were run only
-  against an earlier build of the merge sublayer, whose transmitter inverted the first two mCRC
-  bytes and whose receiver expected the last two. There the link partner model refused the
-  switch's verifies, the switch never took a respond, and every one of these tests failed. The
-  merge sublayer now follows the specification on both sides and ``unit-merge`` passes, and
-  ``make mm-loop`` passes with the partner models on the same rule. The runs on the corrected
-  design are given below. The wall times of the three parts of the random test against the
-  12-minute aim have not been measured.
-* A verify failure that seemed to come one verify period late was an error of the reference
-  model. It timed each wait from ``verifyTime`` less 1 ms to ``verifyTime``, while the
-  specification and the switch give from ``verifyTime`` to ``verifyTime`` plus 1 ms, the last wait
-  included (``unit-merge`` checks the switch's side). The model now follows the specification,
-  and it also keeps a failed verification failed across a transmit reset. ``make model-test``
-  covers both, but neither change has yet been run at the top level.
+  faster than the MIB takes them. A pending count then overflows and the event is lost. The bound
+  checker flags it, and no test drives such a flood.
+* The reference model applies the receive reset rule of the interface specification ("Resets")
+  to preemptable fragments only. A receive reset just after the end of an express or ordinary
+  frame drops the frame in the switch, while the model takes it as received. No test resets there.
+
+Timing and synthesis
+~~~~~~~~~~~~~~~~~~~~
+
+* ``make synth`` of the feature-complete design was started twice, the second time with the
+  packet buffer's bank registers, and neither run finished. The second ended in Yosys's ABC
+  mapping after more than two hours on a loaded machine. The full-size timing figure, the cell and
+  macro counts and ``make gate`` on the new netlist are therefore missing, and the best figure is
+  still the +1.35 ns of setup slack before placement of the design before frame preemption. The
+  gate-level testbench, with its new flood step, was run only on the RTL in Icarus.
+* After placement the packet buffer's write enable reached 24 macros across about 400 um with only
+  0.21 ns of slack (``make pnr``, before clock tree and routing). Every bank now registers its own
+  copy of the access, but the layout build has not been rerun to confirm the gain.
+* Two scheduler paths are doubtful at 400 MHz on ASAP7, by a count of about 22 to 26 gate levels,
+  and have not been timed by synthesis. They are the countdown of each gate window slot (a 34-bit
+  subtract ahead of the shift, swap and append muxes) and a shaper's credit step (a 21-bit add
+  ahead of the signed limit compares and their muxes).
+* Two more paths are estimated over the budget of 12 to 14 gate levels by a count, not by
+  synthesis. FRER stage 2 into ``ev_valid`` has the sequence distance compare, the case decode,
+  the 32-bit lost mask and its OR, about 15 to 17 levels, with the history shift in the same
+  cycle. The stream identification key fans out to 128 comparators and adds 3 to 4 levels of
+  buffering to the 60-bit compare. Registering the lost mask and a copy of the key per group of
+  32 entries would remove both.
+* The keep select of the queue manager's picks sits behind its issue decision, about two gate
+  levels on a path already close to the budget, and has not been timed by synthesis.
+
+Checkers and models
+~~~~~~~~~~~~~~~~~~~
+
+* Several bound-checker properties restate the RTL they check and cannot fail. They are
+  ``a_frame_slot``, ``a_bg_slot``, ``a_no_entry_in_hold``, ``a_frames_after_init``,
+  ``a_write_stage2``, ``a_hold_frame`` and ``a_result`` in the FRER checker, ``a_take_slot``,
+  ``a_frame_slot``, ``a_sw_slot``, ``a_bg_slot``, ``a_bg_every_round``, ``a_refresh_sweep``,
+  ``a_read_priority`` and ``a_step_stops`` in the Qci checkers, ``a_latency`` and ``a_cfg_ack`` in
+  the stream identification checker, and ``a_pre_no_hold`` and ``a_pre_elig_only_active`` in the
+  scheduler checker. The two priority trees are checked against a lowest-hit reference and every
+  recovered frame must fall in exactly one recovery case, but the history and ``RecovSeqNum``
+  updates and the order of the Qci checks rely on the unit and top-level tests alone.
+* The reference model still checks two points loosely that the specification has since settled.
+  It accepts either count of ``MM_HOLD`` when a SetAndHoldMAC entry follows a release by less than
+  the hold lead, and it allows no extra delay for an event after an entry shorter than one step of
+  the time bus.
+* The Murphi models were not rerun after the RTL of the merge sublayer and FRER was written.
+* Metastability in the FIFO reset handshake is simulated only by a synchronizer model that
+  resolves one edge late. The handshake has no Murphi model yet.
+
+Coverage and CI
+~~~~~~~~~~~~~~~
+
+* The coverage figures come from the unit testbenches only. No top-level test has yet run on a
+  coverage build, so the cover points that only top-level tests reach read "not run" and
+  ``make coverage`` fails on them. The figures may still move once the whole of ``make test`` has
+  run with coverage.
+* Five cover points have no cover property or counting log line yet. They are the class 7 frame
+  enqueued during a spur's gap, the request on the last nibble of a frame, the 40 ns window shorter
+  than a frame, the SetAndHoldMAC close 70 us after the window opens, and the copy refused at
+  admission while the other path's copy passes.
+* The cover properties of the gate engine (its swaps, hold, PTP steps and 40 ns entries) and of an
+  R-TAG behind a VLAN tag, and the issue-stage half of the flush race, have run in the unit
+  testbenches only, because they were added after the last ``tb_top`` build.
+* The full-size top simulates at about 2,400 to 3,000 core cycles a second on an idle machine
+  (about 6 us of simulated time per second of wall time), and two to four times slower on a loaded
+  one. The long tests are split into parts on their own seeds that run side by side (the random
+  preemption test and the replication target in three parts each, and the gate cases in two).
+  ``top-blocking``, ``top-preempt_errors`` and the replication parts still took 16 to 26 minutes
+  each on the shared machine, over the 12-minute aim.
+* The longest top-level test alone sets the time of a CI run, and the aim of about 30 minutes is
+  not reached. ``top-qci`` meters its streams for 8 ms of simulated time, which is 3.2 million core
+  cycles, or about 18 to 22 minutes at the idle speed and 21 to 38 minutes at the 1,410 to 2,550
+  core cycles per CPU second measured on the shared machine. It comes after the build of
+  ``tb_top``, which took 910 s at 4 jobs there, so the run cannot end before about 33 minutes.
+  ``top-qci``, ``top-frer_cases`` and ``top-stream_id`` (each with a 25 ms watchdog) should be
+  split into parts on their own seeds, with the 8 ms meter phase of ``top-qci`` as a part of its
+  own. Their simulated lengths have not been measured on the present design.
+* No run of ``.ci/run`` from a clean clone has yet been shown to finish. The last rehearsal ran on
+  a tree before the last fixes of the merge sublayer, the timestamp test and mutant M36, on a
+  loaded machine, and built ``tb_top`` in about 27 minutes. In 48 minutes of top-level tests,
+  eight at a time, ``top-qci``, ``top-frer_cases``, ``top-preempt_random_1`` and ``_2`` ran into
+  the 45-minute wall-clock limit it used, and the rehearsal was then stopped. ``top-qci`` and
+  ``top-frer_cases`` had passed within that limit in the previous CI run, and the random parts
+  have not been timed on an idle machine.
+* CI already takes about 106 of its 120 minutes, and a run of ``.ci/run`` with coverage has not
+  been timed, so the extra CPU time of coverage may take it past its limit.
 * ``make mutants`` has not been timed on an idle machine, and the whole table has not been run
-  since the compiler cache was added. On the shared machine it took 64 and 30 minutes in two
-  batches with ``JOBS=3`` before the cache, so the aim of 10 minutes for the whole table was
-  missed there. With the cache a ``unit-bqm`` row rebuilt in 26 to 98 s instead of about 8
-  minutes, and M25, whose test runs into the 20 ms watchdog, is now the floor (11 minutes of
-  wall time on the shared machine).
-* ``unit-bqm`` waits for the first init walk after power-up without a bound of its own, unlike
-  the walk after a later reset, so a walk that never ends (M25) is caught only by the 20 ms
-  watchdog. That took about 11 minutes of wall time on the shared machine, close to the mutant
-  runner's limit of 15 minutes, beyond which the row would count as a survivor.
-* ``top-preempt_corners`` and ``top-preempt_errors`` pass on the corrected merge sublayer (seed
-  1, run through ``make``), with the mPacket check (tshark included) and the egress captures (17
-  and 20 copies). In the corners test the express frame that arrives during verify is blocked
-  104.9 us. The two tests took 9.5 and 15.7 minutes of wall time on the shared machine, so the
-  errors test is over the 12-minute aim. Their earlier failures were errors of the reference
-  model. It held long preemptable-class frames back during verify only when they went out by
-  the eMAC, it took the smallest ``addFragSize`` of the last maximum burst time for a cut
-  instead of the value the fragment sampled at its start, and it dropped a respond that came
-  back on a trunk within its 2 us window of the ``PORT_MM_CTRL`` write, so it never saw trunk 12
-  succeed. The hold now applies on both paths and compares the stored length with 119 bytes (113
-  on a spur inserting R-TAGs). ``make model-test`` covers all three. Both tests pass again on
-  the design before the fix of the express order (seed 1, with the same checks), in 19.3 and
-  23.9 minutes of wall time on a machine running some 25 processes at once.
-* ``top-blocking`` was run once on the corrected merge sublayer (seed 1) and fails on the
-  switch. It printed ``blocking_spur_ns`` 180909 against the target of 125 us and
-  ``blocking_trunk_ns`` 1211. An express frame on spur 0 waited behind an SMD-S that started after
-  the express frame was ready and was cut only after 119 data bytes. Its phase that leaves a
-  123-byte continuation timed out in the testbench, which waited 400 us from the call for a frame
-  aimed later than that, so the following phases missed their aim. That wait now runs from the
-  frame's own start, but the test has not been rerun on it. The run took 26 minutes of wall time.
-  The blocking figure of the README's first preemption row comes from ``unit-merge``. The fault
-  was in the merge sublayer, which started a continuation or a new preemptable frame at the end
-  of a gap while the express reader was still bringing the first byte of a waiting express
-  frame. The fix is merged, but no ``tb_top`` with it could be built in time on the shared
-  machine, so no top-level test has run on it.
-* ``top-blocking`` passes on the design before that fix (seed 1, run through ``make``, 12
-  minutes of wall time), with the egress captures (53 copies) and the mPacket check. It prints
-  ``blocking_spur_ns`` 113711 against the target of 125 us and ``blocking_trunk_ns`` 1211, and
-  the model reports no error. Every directed phase took place. The express frame aimed at the
-  start of a 123-byte continuation waited 113.7 us, the worst case of the bound, requests one
-  nibble before the minimum fragment cut a start fragment and a continuation at exactly 60
-  bytes, and a request on the last nibble of a 300-byte frame left it whole. The race behind
-  the earlier failure needs a second express frame to arrive while the first is on the wire,
-  which this run did not produce.
-* ``top-preempt_random_1`` to ``_3`` (seed 1) were run on the corrected merge sublayer before
-  that fix and never ended. The test waited for its traffic sources with ``wait fork``, which
-  also waits for the host poller that the test environment forks, so every part ran on towards
-  its 15 ms watchdog once its traffic was over. The runs were stopped after about 2.4 ms of
-  simulated time (40 minutes of wall time). The test now waits inside a fork of its own, as the
-  gate test does, and has not been rerun. In the traffic the model flagged three express frames
-  that waited behind a continuation started after they had arrived: on spur 7 in parts 1 and 2,
-  64.8 and 12.2 us past the latest start the model allows, and on spur 11 in part 1, 142.4 us,
-  where the frame may have arrived just before the continuation. These match the fault above.
-* A run of ``top-preempt_resets`` on an earlier build found two faults of the switch, both
-  since fixed. After a 2 us transmit reset in mid-frame, spur 3 sent its verify 17 nibbles after
-  ``tx_en`` fell, because the transmit codec started again as soon as the FIFO handshake ended.
-  The codec now waits out a whole gap from the reset (``unit-spur_mac`` offers a frame at the end
-  of such a reset and checks its gap). A receive reset between two fragments on trunk 12 did not
-  end the open frame, so the continuation after the reset resumed it and spur 1 sent a 200-byte
-  frame the model did not expect, which also delayed the next frame there by 176 us. The port
-  now ends the frame there with ``RX_RESET`` and the reassembly counts it as ``REASSEMBLY``
-  (``unit-merge`` resets receive between two fragments on both port types).
-* In the spur half of the same test the receive reset "between fragments" came 400 ns after
-  ``rx_dv`` fell, a single receive clock at 10 Mb/s, while the end of fragment 0 was still on its
-  way into the receive FIFO. The switch dropped the frame as ``RX_RESET`` and the model expected
-  ``REASSEMBLY``. The interface specification now says when a burst has left the port
-  ("Resets"): its end is written into the FIFO on the second rising receive clock edge after
-  ``rx_dv`` falls, a reset before that edge discards it, and a reset four receive clocks or more
-  after the fall finds it ended. The test now resets 2 us after the fall for the case between
-  fragments, with a gap of 20 byte times on the spur so that the reset and its recovery end
-  before fragment 1. A new case resets one receive clock after the fall on the spur and 7 ns after
-  it on the trunk, where the frame must be dropped as ``RX_RESET``, and after its three receive
-  cases each port must read 2 ``RX_RESET`` and 1 ``REASSEMBLY``. The model takes the reason from
-  the time between the fragment's end and the reset, either reason inside the window, and
-  ``make model-test`` covers three placements.
-* The model applies that rule to preemptable fragments only. A receive reset just after the end
-  of an express or ordinary frame drops the frame in the switch, while the model takes it as
-  received. No test resets there.
-* ``top-preempt_resets`` passes (seed 1, run through ``make`` on the design before the fix of
-  the express order), with the egress captures (24 copies) and the mPacket check. Both ports
-  read 2 ``RX_RESET`` and 1 ``REASSEMBLY`` after their receive cases, the model reports no
-  error, and there is no short gap, unexpected frame or monitor error. The run took 1.74 ms of
-  simulated time and 4.8 minutes of wall time.
+  since the compiler cache was added. Before the cache it took 64 and 30 minutes in two batches
+  with ``JOBS=3`` on the shared machine, against the aim of 10 minutes for the whole table. With
+  the cache a ``unit-bqm`` row rebuilt in 26 to 98 s instead of about 8 minutes.
+* ``unit-bqm`` waits for the first init walk after power-up without a bound of its own, unlike the
+  walk after a later reset, so a walk that never ends (M25) is caught only by the 20 ms watchdog.
+  That took about 11 minutes of wall time on the shared machine, close to the mutant runner's
+  limit of 15 minutes, beyond which the row would count as a survivor, and M25 is now the floor
+  of the table's run time.
