@@ -953,8 +953,8 @@ Failing or not yet run tests
 * ``top-reset_tx_release`` (seed 1) fails, although its sweep agrees with the transmit reset rule
   of the interface specification ("Resets"). Over 140 trials on trunk 13 a ``PORT_CTRL`` enable
   saves the frame up to 134.4 ns after its last byte and drops it from 137.0 ns, and a reset
-  release saves it up to 127.5 ns and drops it from 130.0 ns, within the 10 ns the reset takes to end, and
-  ``PORT_STATUS`` reads right during and after the reset. The model held no copy of one frame that
+  release saves it up to 127.5 ns and drops it from 130.0 ns, within the 10 ns the reset takes to
+  end, and ``PORT_STATUS`` reads right during and after the reset. The model held no copy of one frame that
   the enable sweep saved (at 518.9 us), which is not yet explained. The test never ended after its
   sweep, because Verilator gives a process forked with ``join_none`` copies of the task's local
   variables and the spur streams never saw the stop flag. The flag and the stream count are now
