@@ -954,12 +954,12 @@ Failing or not yet run tests
   of the interface specification ("Resets"). Over 140 trials on trunk 13 a ``PORT_CTRL`` enable
   saves the frame up to 134.4 ns after its last byte and drops it from 137.0 ns, and a reset
   release saves it up to 127.5 ns and drops it from 130.0 ns, within the 10 ns the reset takes to
-  end, and ``PORT_STATUS`` reads right during and after the reset. The model held no copy of one frame that
-  the enable sweep saved (at 518.9 us), which is not yet explained. The test never ended after its
-  sweep, because Verilator gives a process forked with ``join_none`` copies of the task's local
-  variables and the spur streams never saw the stop flag. The flag and the stream count are now
-  members of the test class and the test has a time limit of 3 ms, but it has not been rerun on
-  either change.
+  end, and ``PORT_STATUS`` reads right during and after the reset. The model held no copy of one
+  frame that the enable sweep saved (at 518.9 us), which is not yet explained. The test never
+  ended after its sweep, because Verilator gives a process forked with ``join_none`` copies of the
+  task's local variables and the spur streams never saw the stop flag. The flag and the stream
+  count are now members of the test class and the test has a time limit of 3 ms, but it has not
+  been rerun on either change.
 * ``top-cbs`` (seed 1, to its end at 4.1 ms) measured 100.081 and 250.359 Mb/s for the classes
   reserved 100 and 250 Mb/s, within the 1 % of the test, and fails on disagreements with the
   model. In all, 135 starts without credit and 169 ``CBS_CREDIT`` reads differ from the model,
