@@ -351,9 +351,11 @@
   endtask
 
   // The random traffic is split over preempt_random_1 to _3, each on its own seed with every
-  // port linked and verified. A spur source sends one frame per part, because a long frame holds
-  // a spur for 1.2 ms and the parts must each fit the CI time.
+  // port linked and verified. A spur source sends three frames per part and a trunk source 30,
+  // because a long frame holds a spur for 1.2 ms and each part must fit the CI time.
   localparam int RANDOM_PARTS = 3;
+  localparam int RANDOM_SPUR_FRAMES = 3;
+  localparam int RANDOM_TRUNK_FRAMES = 30;
 
   task test_preempt_random();
     int verifiers[2] = '{3, 12};
@@ -377,7 +379,7 @@
       begin
         for (int p = 0; p < NUM_SPUR + NUM_TRUNK; p++) begin
           automatic int port = p;
-          fork random_source(port, port < NUM_SPUR ? 3 / RANDOM_PARTS : 30 / RANDOM_PARTS, 300); join_none
+          fork random_source(port, port < NUM_SPUR ? RANDOM_SPUR_FRAMES : RANDOM_TRUNK_FRAMES, 300); join_none
         end
         wait fork;
       end
@@ -387,9 +389,23 @@
     foreach (verifiers[i])
       if (agent(verifiers[i]).responds_seen != 1)
         fail($sformatf("port %0d: %0d responds to the partner's verify", verifiers[i], agent(verifiers[i]).responds_seen));
-    for (int p = 0; p < NUM_SPUR + NUM_TRUNK; p++)
-      note($sformatf("port %0d: %0d frames preempted on egress, %0d reassembled on ingress", p,
-                     tb_mm::port_of(p).preempted, tb_mm::port_of(p).ass_ok));
+    // The part must have split frames both ways, on spurs and on trunks
+    begin
+      int egress_cut[2] = '{0, 0};
+      int ingress_joined[2] = '{0, 0};
+      logic [31:0] value;
+      for (int p = 0; p < NUM_SPUR + NUM_TRUNK; p++) begin
+        read_counter(p, ICN_MIB_MM_ASS_OK, value);
+        egress_cut[p >= NUM_SPUR] += tb_mm::port_of(p).preempted;
+        ingress_joined[p >= NUM_SPUR] += int'(value);
+        note($sformatf("port %0d: %0d frames preempted on egress, %0d reassembled by the switch", p,
+                       tb_mm::port_of(p).preempted, value));
+      end
+      foreach (egress_cut[kind])
+        if (egress_cut[kind] == 0 || ingress_joined[kind] == 0)
+          fail($sformatf("%s: %0d frames preempted on egress and %0d reassembled on ingress, each must be at least 1",
+                         kind ? "trunks" : "spurs", egress_cut[kind], ingress_joined[kind]));
+    end
   endtask
 
   // ------------------------------------------------------------------------------------------
