@@ -536,7 +536,10 @@ up to ``64 * addFragSize + 123`` bytes cannot be split. The longest wait for the
 express frame can meet is therefore a continuation mPacket of that many data bytes:
 ``143 + 64 * addFragSize`` byte times with its preamble, SMD, fragment count and gap
 (114.4 us on a spur and 1.144 us on a trunk at ``addFragSize`` 0), plus the transmit FIFO
-crossing of up to 4 line clocks (1.6 us on a spur, 32 ns on a trunk). The blocking bound of 125 us on a spur holds at ``addFragSize`` 0 only.
+crossing of up to 4 line clocks (1.6 us on a spur, 32 ns on a trunk). The blocking bound of 125 us on a spur holds at ``addFragSize`` 0 only. A verify or respond
+that is due goes before the next frame, express frames included, so an express frame that
+meets one waits up to 84 byte times more (67.2 us on a spur). The bound does not hold in
+that case, which arises only while either side verifies.
 
 Hold is asserted by the scheduled-traffic unit. While it is asserted the fragment on the wire
 ends at the next legal point, and no preemptable frame or continuation starts. Each rise of

@@ -6771,6 +6771,10 @@ static ps_t line_ready(int port, const frame_t *f, int cls, int path, ps_t t_sta
             continue;
         if (line_free == PS_NEVER)
             line_free = b->t_end + 12 * bt;
+        /* A verify or respond goes before the next frame, express ones included */
+        if (mode == 1 && (b->kind == BURST_VERIFY || b->kind == BURST_RESPOND) &&
+            b->t_end > f->t_end)
+            bound += 84 * bt;
         if (mode == 1)
             blocking = b->kind != BURST_EXPRESS && b->kind != BURST_CUT;
         else if (mode == 2)

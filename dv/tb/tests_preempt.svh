@@ -336,7 +336,10 @@
     for (int i = 0; i < frames; i++) begin
       int dst;
       line_item item;
-      do dst = gen.range(0, NUM_SPUR + NUM_TRUNK - 1); while (dst == port);
+      // Half of a trunk's frames go to the other trunk, so that trunks see express frames
+      // arrive during long preemptable frames on egress
+      if (port >= NUM_SPUR && gen.chance(50)) dst = port == NUM_SPUR ? NUM_SPUR + 1 : NUM_SPUR;
+      else do dst = gen.range(0, NUM_SPUR + NUM_TRUNK - 1); while (dst == port);
       // Spur egress is slow, so long frames go to the trunks
       if (gen.chance(40)) begin
         item = express_item(sink_of(dst), mac_of(port, i), gen.range(64, dst < NUM_SPUR ? 128 : 400));
