@@ -320,8 +320,11 @@ runs, with maximum-length frames only where the phase needs them. The full-size 
 about 6 us per second of wall time, so a test must stay within about 4 ms of simulated time to
 finish in the 12 minutes each test is given in CI. The random traffic is therefore split into
 three tests on their own seeds, ``top-preempt_random_1`` to ``top-preempt_random_3``. Each links
-and verifies all 14 line ports and sends a third of the frames, which is one frame from each
-spur, because one long frame already holds a spur for 1.2 ms.
+and verifies all 14 line ports and sends three frames from each spur and 30 from each trunk,
+half of a trunk's frames to the other trunk. A part fails unless it split frames both ways on
+spurs and on trunks. On seed 1 the three parts together cut 10 frames on spur egress and 23 on
+trunk egress, and the switch reassembled 15 frames on spurs and 54 on trunks, in 3.5 to 6
+minutes of wall time each.
 
 To aim a request at a given nibble, ``top-blocking`` and ``top-preempt_corners`` first send
 express frames at random phases and take the mean time from the send to the byte boundary where
@@ -390,8 +393,9 @@ Test                         What it checks
                              the worst time from an express frame's last ingress byte to its SMD-E, against 125 us on the spur
 ``top-preempt_random_N``     preemptable and express traffic both ways on all 14 line ports, with random preemption points on
                              the partners' side and express frames splitting the switch's own, random ``addFragSize`` on both
-                             sides, verifies from two partners answered; N is 1 to 3, each part on its own seed with one frame
-                             from each spur and ten from each trunk
+                             sides, verifies from two partners answered; N is 1 to 3, each part on its own seed with three
+                             frames from each spur and 30 from each trunk, and at least one split frame each way on spurs and
+                             on trunks
 ``top-preempt_errors``       on spur 2 and trunk 12: a lost fragment, a repeated and a swapped fragment count, a bad mCRC, an
                              unknown SMD and a bad fragment count byte between two fragments, the merge link counterexamples
                              (final fragment lost with nothing after it, final fragment and next SMD-S lost, a start fragment
@@ -880,23 +884,22 @@ same flags as the main build, so that their compiles come from its cache.
 Results
 ~~~~~~~
 
-``make coverage`` was run on the data of every unit testbench, each built with coverage and run on
-seed 1 (23 passed). No top-level test has run on a coverage build yet, because ``tb_top`` with
-coverage took well over an hour to build on the shared machine. The figures therefore cover only the
-RTL files that the unit testbenches contain, which leaves out the top-level wrapper, ``icn_fwd`` and
-``icn_tick``.
+These figures come from a run of ``.ci/run`` from a clean clone (seed 1), which merged the data of
+24 unit testbenches and 43 top-level tests.
 
 ==============================  ========  ====================================================
 Figure                          Target    Result
 ==============================  ========  ====================================================
-lines hit                       90 %      99.0 % (5,779 of 5,836)
-branches taken                  90 %      98.0 % (2,725 of 2,781)
-cover points hit                all 48    31 of 48
+lines hit                       90 %      99.0 % (5,794 of 5,851), unit testbenches only
+branches taken                  90 %      98.0 % (2,741 of 2,798), unit testbenches only
+cover points hit                all 49    43 of 49
 ==============================  ========  ====================================================
 
-The unit testbenches hit 31 of the cover points. Five have no cover property yet and are listed in
-``dv/tests/known_issues.txt``. The other twelve are reached only by top-level tests, so they read
-"not run" or "not hit" in this data and ``make coverage`` fails on them.
+Seven RTL files have no line data, because no unit testbench builds them: the top level
+``icn_switch``, ``icn_ts``, ``icn_fwd``, ``icn_tick`` and three small helpers of the buffer
+manager. The line and branch figures therefore leave out the wiring of the top level, which only
+``tb_top`` runs. Six cover points have no cover property yet and are listed in
+``dv/tests/known_issues.txt``. Every other cover point was hit.
 
 Planned tests of units not built yet
 ------------------------------------
@@ -926,52 +929,21 @@ missed, or a weakness of the design or of its checks. Failing tests listed in
 Failing or not yet run tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The fixes of the transmit reset release, the buffer manager's picks, the FRER timer writes and
-  the R-TAG wire length, and the new bound checks, were run in their unit tests,
-  ``make model-test``, ``make lint`` and ``make elab`` only. ``top-smoke``, ``top-reset_port``,
-  ``top-reset_tx_release``, ``top-stream_id`` and ``top-frer_cases`` have not been run on them.
-* The merge sublayer no longer starts a continuation or a new preemptable frame at the end of a
-  gap while the express reader is still bringing the first byte of a waiting express frame. No
-  ``tb_top`` with this fix has been built, so no top-level test has run on it.
-  ``top-preempt_corners``, ``top-preempt_errors`` and ``top-preempt_resets`` passed (seed 1) on
-  the design before it, and ``top-blocking`` is described next.
-* On the design before that fix, one run of ``top-blocking`` (seed 1) printed
-  ``blocking_spur_ns`` 180909 against the target of 125 us, and ``blocking_trunk_ns`` 1211. An
-  express frame on spur 0 waited behind an SMD-S that started after the express frame was ready,
-  and was cut only after 119 data bytes. Another run on the same design passed with
-  ``blocking_spur_ns`` 113711, the worst case of the bound, because it never had a second express
-  frame arrive while the first was on the wire, which the race needs. The test does not force that
-  race, and the 116.6 us directed worst case given in "Measured results" of the Inconnu-TSN
-  overview comes from ``unit-merge``, not from a top-level run.
-* ``top-preempt_random_1`` to ``_3`` (seed 1) never ended on the design before the express-order
-  fix. Their wait for the end of the traffic has been corrected, but the test has not been rerun,
-  so the wall times of its three parts against the 12-minute aim have not been measured. In the
-  traffic they did send, the model flagged three express frames that waited behind a continuation
-  started after they had arrived. These were on spur 7 in parts 1 and 2, 64.8 and 12.2 us past the
-  latest start the model allows, and on spur 11 in part 1, 142.4 us, where the frame may have
-  arrived just before the continuation. They match the fault fixed above.
-* ``top-reset_tx_release`` (seed 1) fails, although its sweep agrees with the transmit reset rule
-  of the interface specification ("Resets"). Over 140 trials on trunk 13 a ``PORT_CTRL`` enable
-  saves the frame up to 134.4 ns after its last byte and drops it from 137.0 ns, and a reset
-  release saves it up to 127.5 ns and drops it from 130.0 ns, within the 10 ns the reset takes to
-  end, and ``PORT_STATUS`` reads right during and after the reset. The model held no copy of one
-  frame that the enable sweep saved (at 518.9 us), which is not yet explained. The test never
-  ended after its sweep, because Verilator gives a process forked with ``join_none`` copies of the
-  task's local variables and the spur streams never saw the stop flag. The flag and the stream
-  count are now members of the test class and the test has a time limit of 3 ms, but it has not
-  been rerun on either change.
-* ``top-cbs`` (seed 1, to its end at 4.1 ms) measured 100.081 and 250.359 Mb/s for the classes
-  reserved 100 and 250 Mb/s, within the 1 % of the test, and fails on disagreements with the
-  model. In all, 135 starts without credit and 169 ``CBS_CREDIT`` reads differ from the model,
-  the switch's credit always the higher, which is the shaper fault under "Scheduled traffic and
-  shapers" below. Three reads at 2.956 ms came about 0.5 us after a class 5 frame arrived, before
-  the model had resolved the frame, so it took the queue as empty. The model now resolves the
-  frames received before it checks a ``CBS_CREDIT`` read, which has not yet run at the top level.
-* The reference model now times each verify wait from ``verifyTime`` to ``verifyTime`` plus 1 ms,
-  as the specification and the switch do, and keeps a failed verification failed across a
-  transmit reset. ``make model-test`` covers both, but neither change has yet been run at the top
-  level.
+A run of ``.ci/run`` from a clean clone (seed 1) passed every unit and top-level test but the two
+below, both listed in ``dv/tests/known_issues.txt``. It stopped in ``make coverage`` on a cover
+point of the test plan that had no entry in the cover point map, which is now listed, and
+``make formal`` and ``make mutants`` were then run on the same tree and passed.
 
+* ``top-reset_tx_release`` meets the transmit reset rule of the interface specification
+  ("Resets"). Over 140 trials on trunk 13 a ``PORT_CTRL`` enable saves the frame up to 134.4 ns
+  after its last byte and drops it from 137.0 ns, and a reset release saves it up to 127.5 ns and
+  drops it from 130.0 ns, within the 10 ns the reset takes to end. The test fails because the
+  model held no copy of one 64-byte frame that the enable sweep saved at 518.9 us, so trunk 13's
+  frame and octet counters read one frame above the model. Which side is wrong is not yet known.
+* ``top-cbs`` (to its end at 4.1 ms) measured 100.081 and 250.359 Mb/s for the classes reserved
+  100 and 250 Mb/s, within the 1 % of the test, and fails on disagreements with the model: starts
+  without credit and ``CBS_CREDIT`` reads above the model's bound, the switch's credit always the
+  higher. This is the shaper fault under "Scheduled traffic and shapers" below.
 Forwarding, buffers and streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1037,11 +1009,9 @@ Frame preemption
   one needless fragment. The cut should ignore the intake while it drains. This was found by
   reading the RTL and is not fixed.
 * A frame that is already in the pMAC's intake when preemption stops being active is sent with an
-  SFD, so its transmit timestamp is of the express kind while the tracker looked the frame up on
-  the preemptable path. A requested frame then adds no entry, or its timestamp goes to an express
-  frame taken meanwhile (the bound check flags the second case). The transmit capture should take
-  the kind from the path of the mPacket the merge sublayer started, not from the delimiter byte.
-  This was found by reading the RTL and has not been run.
+  SFD. Its transmit timestamp takes its kind from the MAC that started the mPacket, which
+  ``unit-ts`` checks on every lane, but no top-level test stops preemption under timestamped
+  traffic.
 * A dropped final fragment keeps its reassembly context open, and the frame's cells with the
   preemptable writer, until the next start fragment or receive reset, as the rules require.
 * A link partner that floods a trunk with mPackets of a few bytes can raise reassembly events
@@ -1099,46 +1069,23 @@ Checkers and models
 Coverage and CI
 ~~~~~~~~~~~~~~~
 
-* The coverage figures come from the unit testbenches only. No top-level test has yet run on a
-  coverage build, so the cover points that only top-level tests reach read "not run" and
-  ``make coverage`` fails on them. The figures may still move once the whole of ``make test`` has
-  run with coverage.
-* Five cover points have no cover property or counting log line yet. They are the class 7 frame
-  enqueued during a spur's gap, the request on the last nibble of a frame, the 40 ns window shorter
-  than a frame, the SetAndHoldMAC close 70 us after the window opens, and the copy refused at
-  admission while the other path's copy passes.
-* The cover properties of the gate engine (its swaps, hold, PTP steps and 40 ns entries) and of an
-  R-TAG behind a VLAN tag, and the issue-stage half of the flush race, have run in the unit
-  testbenches only, because they were added after the last ``tb_top`` build.
-* The full-size top simulates at about 2,400 to 3,000 core cycles a second on an idle machine
-  (about 6 us of simulated time per second of wall time), and two to four times slower on a loaded
-  one. The long tests are split into parts on their own seeds that run side by side (the random
-  preemption test and the replication target in three parts each, and the gate cases in two).
-  ``top-blocking``, ``top-preempt_errors`` and the replication parts still took 16 to 26 minutes
-  each on the shared machine, over the 12-minute aim.
-* The longest top-level test alone sets the time of a CI run, and the aim of about 30 minutes is
-  not reached. ``top-qci`` meters its streams for 8 ms of simulated time, which is 3.2 million core
-  cycles, or about 18 to 22 minutes at the idle speed and 21 to 38 minutes at the 1,410 to 2,550
-  core cycles per CPU second measured on the shared machine. It comes after the build of
-  ``tb_top``, which took 910 s at 4 jobs there, so the run cannot end before about 33 minutes.
-  ``top-qci``, ``top-frer_cases`` and ``top-stream_id`` (each with a 25 ms watchdog) should be
-  split into parts on their own seeds, with the 8 ms meter phase of ``top-qci`` as a part of its
-  own. Their simulated lengths have not been measured on the present design.
-* No run of ``.ci/run`` from a clean clone has yet been shown to finish. The last rehearsal ran on
-  a tree before the last fixes of the merge sublayer, the timestamp test and mutant M36, on a
-  loaded machine, and built ``tb_top`` in about 27 minutes. In 48 minutes of top-level tests,
-  eight at a time, ``top-qci``, ``top-frer_cases``, ``top-preempt_random_1`` and ``_2`` ran into
-  the 45-minute wall-clock limit it used, and the rehearsal was then stopped. ``top-qci`` and
-  ``top-frer_cases`` had passed within that limit in the previous CI run, and the random parts
-  have not been timed on an idle machine.
-* CI already takes about 106 of its 120 minutes, and a run of ``.ci/run`` with coverage has not
-  been timed, so the extra CPU time of coverage may take it past its limit.
-* ``make mutants`` has not been timed on an idle machine, and the whole table has not been run
-  since the compiler cache was added. Before the cache it took 64 and 30 minutes in two batches
-  with ``JOBS=3`` on the shared machine, against the aim of 10 minutes for the whole table. With
-  the cache a ``unit-bqm`` row rebuilt in 26 to 98 s instead of about 8 minutes.
+* The line and branch figures come from the unit testbenches only, because ``tb_top`` is built
+  with the cover properties alone (see "Code coverage"). Seven RTL files have no line data, the
+  top level ``icn_switch`` among them, and ``make coverage`` passes on them only because
+  ``coverage-top`` and ``coverage-files`` are listed known issues.
+* Six cover points have no cover property or counting log line yet. They are the class 7 frame
+  enqueued during a spur's gap, the request on the last nibble of a frame, the receive reset before
+  a fragment's end enters the FIFO, the 40 ns window shorter than a frame, the SetAndHoldMAC close
+  70 us after the window opens, and the copy refused at admission while the other path's copy
+  passes.
+* The CI run misses its aim of about 30 minutes. From a clean clone on an otherwise idle machine
+  with 8 cores, ``make lint elab test coverage`` took 4,404 s (lint, elaboration and the build of
+  ``tb_top`` 12 minutes, the tests 61 minutes, eight at a time) and ``make formal mutants`` 383 s,
+  about 80 minutes in all. ``top-qci`` and ``top-frer_cases`` simulate 10 ms each and took 39 and
+  38 minutes, so they alone set the time of the test phase. They should be split into parts on
+  their own seeds, as the replication target is, with the 8 ms meter phase of ``top-qci`` as a
+  part of its own. The full-size top simulates at about 4 to 5 us per second of wall time in
+  that run (1,600 to 2,000 core cycles a second), and the profile under "Run time" found no single
+  cause.
 * ``unit-bqm`` waits for the first init walk after power-up without a bound of its own, unlike the
   walk after a later reset, so a walk that never ends (M25) is caught only by the 20 ms watchdog.
-  That took about 11 minutes of wall time on the shared machine, close to the mutant runner's
-  limit of 15 minutes, beyond which the row would count as a survivor, and M25 is now the floor
-  of the table's run time.

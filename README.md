@@ -67,14 +67,14 @@ in `doc/verification.rst`.
 | Express 64-byte frame, trunk to idle spur, last ingress byte to first egress byte | 2 us | 1.442 us | `make test` (`top-latency`) |
 | Express frame's wait for a spur's wire behind a preemptable frame, `addFragSize` 0, directed worst case | 125 us | 116.6 us (145.7 byte times) | `make test` (`unit-merge`) |
 | The same on a trunk | none stated | 1.169 us (146.1 byte times) | `make test` (`unit-merge`) |
-| Express frame under saturating 1,522-byte preemptable traffic, last ingress byte to SMD-E on the spur | 125 us | 180.9 us in one run (seed 1), over the target; the test fails and is listed | `make test` (`top-blocking`) |
-| The same on a trunk | none stated | 1.211 us in the same run | `make test` (`top-blocking`) |
+| Express frame under saturating 1,522-byte preemptable traffic, last ingress byte to SMD-E on the spur, random and directed worst phases | 125 us | 113.7 us (seed 1) | `make test` (`top-blocking`) |
+| The same on a trunk | none stated | 1.211 us (seed 1) | `make test` (`top-blocking`) |
 | Timestamp error after compensation, 8 spur and 3 trunk lanes | 1 core cycle | 0.718 core cycles | `make test` (`unit-ts`) |
-| Timestamp error, every spur and trunk at the top level | 1 core cycle | 0.668 core cycles, in a run whose egress check failed on two short PTP frames | `make test` (`top-timestamps`) |
+| Timestamp error, every spur and trunk at the top level | 1 core cycle | 0.621 core cycles (seed 1) | `make test` (`top-timestamps`) |
 | FRER, two trunk paths skewed by up to 30 numbers | every number exactly once | 0 duplicates and 0 losses in each of the three parts (66 numbers each) | `make test` (`top-frer_replication_1` to `_3`) |
-| RTL lines hit, unit testbenches only, no top-level test yet | 90 % | 99.0 % (5,779 of 5,836) | `make coverage` |
-| RTL branches taken, the same runs | 90 % | 98.0 % (2,725 of 2,781) | `make coverage` |
-| Cover points of the test plan hit, the same runs | all 48 | 31 of 48 | `make coverage` |
+| RTL lines hit, unit testbenches only (`tb_top` carries cover properties only) | 90 % | 99.0 % (5,794 of 5,851) of the RTL files the unit testbenches build; 7 files, the top level among them, have no line data | `make coverage` |
+| RTL branches taken, the same runs | 90 % | 98.0 % (2,741 of 2,798) | `make coverage` |
+| Cover points of the test plan hit, every unit and top-level test | all 49 | 43 of 49; the other 6 have no cover property yet | `make coverage` |
 | Core clock, worst setup slack at the slow corner after synthesis, before placement | 400 MHz | not measured on this design: two full-size runs were started and neither finished (the second ended in ABC mapping after more than two hours); best figure +1.35 ns on the design before preemption | `make synth` |
 | Standard cells after full-size synthesis | none stated | not measured, same runs | `make synth` |
 | RAM macros after full-size synthesis | none stated | not measured, same runs | `make synth` |
