@@ -318,7 +318,7 @@ bytes instead of the last two. The tests in ``make test`` never set it.
 The preemption tests run as separate processes and use directed phases rather than long random
 runs, with maximum-length frames only where the phase needs them. The full-size top simulates
 about 6 us per second of wall time, so a test must stay within about 4 ms of simulated time to
-finish in the 12 minutes each test is given in CI. The random traffic is therefore split into
+finish within the aim of about 12 minutes a test. The random traffic is therefore split into
 three tests on their own seeds, ``top-preempt_random_1`` to ``top-preempt_random_3``. Each links
 and verifies all 14 line ports and sends three frames from each spur and 30 from each trunk,
 half of a trunk's frames to the other trunk. A part fails unless it split frames both ways on

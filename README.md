@@ -55,10 +55,12 @@ reference model.
   with rate trim, offset, 1PPS and a time bus.
 - A reset of each clock domain alone, with the rules of the interface specification.
 
-Top-level tests that still fail are listed with their reasons in `dv/tests/known_issues.txt`.
-Among them are the blocking target of frame preemption under saturating traffic, random gate
-lists with preemption and hold, and the shaper under a gate list. The list of known issues is
-in `doc/verification.rst`.
+Two top-level tests fail and are listed with their reasons in `dv/tests/known_issues.txt`: the
+credit-based shaper test, because the shaper's send window is about 10 ns short per frame on a
+trunk, so a backlogged class starts slightly early (the measured rates are within 0.2 % of the
+reserved ones), and the transmit reset release test, on one frame the reference model did not
+expect at the edge of the enable sweep. The full list of known issues is in
+`doc/verification.rst`.
 
 ## Measured results
 
@@ -69,12 +71,13 @@ in `doc/verification.rst`.
 | The same on a trunk | none stated | 1.169 us (146.1 byte times) | `make test` (`unit-merge`) |
 | Express frame under saturating 1,522-byte preemptable traffic, last ingress byte to SMD-E on the spur, random and directed worst phases | 125 us | 113.7 us (seed 1) | `make test` (`top-blocking`) |
 | The same on a trunk | none stated | 1.211 us (seed 1) | `make test` (`top-blocking`) |
-| Timestamp error after compensation, 8 spur and 3 trunk lanes | 1 core cycle | 0.718 core cycles | `make test` (`unit-ts`) |
+| Timestamp error after compensation, 8 spur and 3 trunk lanes | 1 core cycle | 0.715 core cycles | `make test` (`unit-ts`) |
 | Timestamp error, every spur and trunk at the top level | 1 core cycle | 0.621 core cycles (seed 1) | `make test` (`top-timestamps`) |
 | FRER, two trunk paths skewed by up to 30 numbers | every number exactly once | 0 duplicates and 0 losses in each of the three parts (66 numbers each) | `make test` (`top-frer_replication_1` to `_3`) |
 | RTL lines hit, unit testbenches only (`tb_top` carries cover properties only) | 90 % | 99.0 % (5,794 of 5,851) of the RTL files the unit testbenches build; 7 files, the top level among them, have no line data | `make coverage` |
 | RTL branches taken, the same runs | 90 % | 98.0 % (2,741 of 2,798) | `make coverage` |
 | Cover points of the test plan hit, every unit and top-level test | all 49 | 43 of 49; the other 6 have no cover property yet | `make coverage` |
+| CI run, `.ci/run` from a clean clone on 8 cores | about 30 minutes | about 80 minutes: 73.4 for lint, elab, test and coverage, then 6.4 for formal and mutants, run as a second step | `.ci/run` |
 | Core clock, worst setup slack at the slow corner after synthesis, before placement | 400 MHz | not measured on this design: two full-size runs were started and neither finished (the second ended in ABC mapping after more than two hours); best figure +1.35 ns on the design before preemption | `make synth` |
 | Standard cells after full-size synthesis | none stated | not measured, same runs | `make synth` |
 | RAM macros after full-size synthesis | none stated | not measured, same runs | `make synth` |
