@@ -6771,7 +6771,7 @@ static ps_t line_ready(int port, const frame_t *f, int cls, int path, ps_t t_sta
             continue;
         if (line_free == PS_NEVER)
             line_free = b->t_end + 12 * bt;
-        /* A verify or respond goes before the next frame, express ones included */
+        /* A verify or respond (72 bytes and the gap) goes before the next frame, express ones too */
         if (mode == 1 && (b->kind == BURST_VERIFY || b->kind == BURST_RESPOND) &&
             b->t_end > f->t_end)
             bound += 84 * bt;
