@@ -64,3 +64,63 @@ gate: flow-home
 	    > $(BUILD)/gate/build.log 2>&1 || (tail -20 $(BUILD)/gate/build.log; exit 1)
 	cd $(BUILD)/gate && $(VVP) -n tb_gate.vvp > run.log 2>&1; rc=$$?; \
 	    tail -5 run.log; grep -q '^TEST PASSED' run.log && [ $$rc -eq 0 ]
+
+# Unit-level synthesis and timing, one unit at a time, outside CI
+# Each unit is named with its instance in icn_switch. A port unit is taken from a trunk.
+SYN_UNITS := \
+    icn_sched=g_path[12].g_on.u_sched \
+    icn_sched_cbs=g_path[12].g_on.u_sched.u_cbs \
+    icn_sched_window=g_path[12].g_on.u_sched.u_gate.u_window \
+    icn_frer_pipe=u_frer.u_pipe \
+    icn_stream_id=u_hdr.u_stream_id \
+    icn_qci_pipe=u_qci.u_pipe \
+    icn_qci_gate=u_qci.u_gate \
+    icn_mac_merge=g_trunk[0].g_on.u_port.u_merge \
+    icn_bqm_qm=u_bqm.u_qm \
+    icn_bqm_qm_issue=u_bqm.u_qm.u_issue \
+    icn_fwd_fdb=u_fwd.u_fdb \
+    icn_hdr=u_hdr \
+    icn_fe=u_fe \
+    icn_time=u_time
+UNITS_ONLY    ?= $(foreach unit,$(SYN_UNITS),$(firstword $(subst =, ,$(unit))))
+UNIT_JOBS     ?= 2
+UNIT_TIMEOUT  ?= 600
+UNITS_BUILD   := $(abspath $(BUILD))/synth-units
+
+unit_path = $(word 2,$(subst =, ,$(filter $(1)=%,$(SYN_UNITS))))
+
+.PHONY: synth-units synth-units-run
+
+synth-units: flow-home
+	$(call syn_snapshot,$(UNITS_BUILD))
+	rm -f $(UNITS_BUILD)/*/result.txt
+	ICN_UNIT_STEP=elab ICN_ROOT=$(UNITS_BUILD)/src ICN_UNIT_RTLIL=$(UNITS_BUILD)/elab.rtlil \
+	    TMPDIR=/tmp $(YOSYS) -q -l $(UNITS_BUILD)/elab.log -c $(UNITS_BUILD)/src/syn/units.tcl \
+	    > /dev/null || (tail -20 $(UNITS_BUILD)/elab.log; exit 1)
+	-$(MAKE) --no-print-directory -j$(UNIT_JOBS) synth-units-run
+	@printf '%-18s %8s %5s %7s %9s %3s  %s\n' unit "WNS (ps)" depth cells "area um2" ram \
+	    "start -> end" > $(UNITS_BUILD)/summary.txt
+	@cat $(foreach unit,$(UNITS_ONLY),$(UNITS_BUILD)/$(unit)/result.txt) \
+	    >> $(UNITS_BUILD)/summary.txt
+	@cat $(UNITS_BUILD)/summary.txt
+	@awk 'NR > 1 && !($$2 ~ /^-?[0-9.]+$$/ && $$2 >= 0) { bad = 1 } END { exit bad }' \
+	    $(UNITS_BUILD)/summary.txt
+
+synth-units-run: $(foreach unit,$(UNITS_ONLY),$(UNITS_BUILD)/$(unit)/result.txt)
+
+# A unit that fails or runs out of time still writes its line, and the line says so.
+$(UNITS_BUILD)/%/result.txt:
+	@mkdir -p $(@D)
+	@cd $(@D) && export ICN_UNIT=$* ICN_UNIT_PATH='$(call unit_path,$*)' \
+	    ICN_ROOT=$(UNITS_BUILD)/src ICN_UNIT_RTLIL=$(UNITS_BUILD)/elab.rtlil TMPDIR=/tmp; \
+	    start=$$(date +%s); \
+	    timeout $(UNIT_TIMEOUT) sh -c 'ICN_UNIT_STEP=synth $(YOSYS) -q -l synth.log \
+	        -c $(UNITS_BUILD)/src/syn/units.tcl > /dev/null && ICN_UNIT_STEP=sta \
+	        $(STA) -no_splash -exit $(UNITS_BUILD)/src/syn/units.tcl > sta.log 2>&1'; \
+	    rc=$$?; \
+	    if [ $$rc -eq 124 ]; then \
+	        printf '%-18s not finished in $(UNIT_TIMEOUT) s\n' $* > result.txt; \
+	    elif [ $$rc -ne 0 ] || [ ! -s result.txt ]; then \
+	        printf '%-18s failed, see $(@D)\n' $* > result.txt; \
+	    fi; \
+	    echo "$* done in $$(( $$(date +%s) - start )) s"
