@@ -88,6 +88,7 @@ UNIT_TIMEOUT  ?= 600
 UNITS_BUILD   := $(abspath $(BUILD))/synth-units
 
 unit_path = $(word 2,$(subst =, ,$(filter $(1)=%,$(SYN_UNITS))))
+unit_results = $(foreach unit,$(UNITS_ONLY),$(UNITS_BUILD)/$(unit)/result.txt)
 
 .PHONY: synth-units synth-units-run
 
@@ -98,15 +99,17 @@ synth-units: flow-home
 	    TMPDIR=/tmp $(YOSYS) -q -l $(UNITS_BUILD)/elab.log -c $(UNITS_BUILD)/src/syn/units.tcl \
 	    > /dev/null || (tail -20 $(UNITS_BUILD)/elab.log; exit 1)
 	-$(MAKE) --no-print-directory -j$(UNIT_JOBS) synth-units-run
-	@printf '%-18s %8s %5s %7s %9s %3s  %s\n' unit "WNS (ps)" depth cells "area um2" ram \
-	    "start -> end" > $(UNITS_BUILD)/summary.txt
-	@cat $(foreach unit,$(UNITS_ONLY),$(UNITS_BUILD)/$(unit)/result.txt) \
-	    >> $(UNITS_BUILD)/summary.txt
+	@printf '%-18s %8s %5s %7s %9s %3s  %s\n' unit "WNS (ps)" depth cells "area um2" RAM \
+	    "worst path, start -> end" > $(UNITS_BUILD)/summary.txt
+	@sed -s -n 1p $(unit_results) >> $(UNITS_BUILD)/summary.txt
+	@printf '\nRegister to register\n%-18s %8s %5s  %s\n' unit "WNS (ps)" depth \
+	    "worst path, start -> end" >> $(UNITS_BUILD)/summary.txt
+	@sed -s -n 2p $(unit_results) >> $(UNITS_BUILD)/summary.txt
 	@cat $(UNITS_BUILD)/summary.txt
-	@awk 'NR > 1 && !($$2 ~ /^-?[0-9.]+$$/ && $$2 >= 0) { bad = 1 } END { exit bad }' \
-	    $(UNITS_BUILD)/summary.txt
+	@awk '/^icn_/ && $$2 != "none" && !($$2 ~ /^-?[0-9.]+$$/ && $$2 >= 0) { bad = 1 } \
+	    END { exit bad }' $(UNITS_BUILD)/summary.txt
 
-synth-units-run: $(foreach unit,$(UNITS_ONLY),$(UNITS_BUILD)/$(unit)/result.txt)
+synth-units-run: $(unit_results)
 
 # A unit that fails or runs out of time still writes its line, and the line says so.
 $(UNITS_BUILD)/%/result.txt:
@@ -119,8 +122,8 @@ $(UNITS_BUILD)/%/result.txt:
 	        $(STA) -no_splash -exit $(UNITS_BUILD)/src/syn/units.tcl > sta.log 2>&1'; \
 	    rc=$$?; \
 	    if [ $$rc -eq 124 ]; then \
-	        printf '%-18s not finished in $(UNIT_TIMEOUT) s\n' $* > result.txt; \
+	        printf '%-18s not finished in $(UNIT_TIMEOUT) s\n' $* $* > result.txt; \
 	    elif [ $$rc -ne 0 ] || [ ! -s result.txt ]; then \
-	        printf '%-18s failed, see $(@D)\n' $* > result.txt; \
+	        printf '%-18s failed, see $(@D)\n' $* $* > result.txt; \
 	    fi; \
 	    echo "$* done in $$(( $$(date +%s) - start )) s"

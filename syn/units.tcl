@@ -159,30 +159,87 @@ foreach cell [get_cells *] {
 }
 
 # Worst setup path over every path group
-set path ""
-foreach end [find_timing_paths -path_delay max -group_path_count 1] {
-  if {$path eq "" || [get_property $end slack] < [get_property $path slack]} {
-    set path $end
+proc worst_path {args} {
+  set worst ""
+  foreach end [find_timing_paths -path_delay max -group_path_count 1 {*}$args] {
+    if {$worst eq "" || [get_property $end slack] < [get_property $worst slack]} {
+      set worst $end
+    }
   }
+  return $worst
 }
-set depth 0
-foreach point [lrange [get_property $path points] 1 end] {
-  set pin [get_property $point pin]
-  if {[get_property $pin direction] eq "output" && ![get_property $pin is_port]
-      && ![string match fanout_buf_* [get_full_name $pin]]} {
-    incr depth
-  }
-}
+
 proc pin_label {pin} {
   regsub {\$_[A-Z0-9_]+_/} [string map {\\ ""} [get_full_name $pin]] / name
   return $name
 }
 
+# Slack, cells between launch and capture, and the end points
+proc path_fields {path {columns ""}} {
+  if {$path eq ""} {
+    return [format "%8s %5s %s  -" none - $columns]
+  }
+  set depth 0
+  foreach point [lrange [get_property $path points] 1 end] {
+    set pin [get_property $point pin]
+    if {[get_property $pin direction] eq "output" && ![get_property $pin is_port]
+        && ![string match fanout_buf_* [get_full_name $pin]]} {
+      incr depth
+    }
+  }
+  return [format "%8.1f %5d %s  %s -> %s" [get_property $path slack] $depth $columns \
+            [pin_label [get_property $path startpoint]] [pin_label [get_property $path endpoint]]]
+}
+
+# Paths that neither start nor end at a unit port, whose delays are only an estimate
+set launch [all_registers -clock_pins]
+set capture [all_registers -data_pins]
+foreach cell [get_cells *] {
+  if {[lsearch -exact $macros [get_property $cell ref_name]] >= 0} {
+    foreach pin [get_pins -of_objects $cell -filter "direction==input"] {
+      if {[get_property $pin is_clock]} {
+        lappend launch $pin
+      } else {
+        lappend capture $pin
+      }
+    }
+  }
+}
+
 set result [open result.txt w]
-puts $result [format "%-18s %8.1f %5d %7d %9.1f %3d  %s -> %s" $unit \
-                [get_property $path slack] $depth $cell_count $area $macro_count \
-                [pin_label [get_property $path startpoint]] \
-                [pin_label [get_property $path endpoint]]]
+set cells [format "%7d %9.1f %3d" $cell_count $area $macro_count]
+puts $result [format "%-18s %s" $unit [path_fields [worst_path] $cells]]
+puts $result [format "%-18s %s" $unit [path_fields [worst_path -from $launch -to $capture]]]
 close $result
+
+# Worst 20 registers on register to register paths, one path for each
+# Wide registers would fill the list bit by bit, so only the worst bit of each register (or
+# macro, or output bus) is kept.
+proc register_name {pin} {
+  set name [pin_label $pin]
+  regsub {/[^/]*$} $name "" name
+  regsub {\[\d+\]$} $name "" name
+  return $name
+}
+
+set ends [lsort -real -index 0 [lmap end [find_timing_paths -path_delay max \
+  -group_path_count 20000 -endpoint_path_count 1 -from $launch -to $capture] {list [get_property $end slack] $end}]]
+set seen [dict create]
+set file [open registers.txt w]
+foreach entry $ends {
+  set end [lindex $entry 1]
+  set register [register_name [get_property $end endpoint]]
+  if {![dict exists $seen $register]} {
+    dict set seen $register 1
+    puts $file [path_fields $end]
+    if {[dict size $seen] == 20} {
+      break
+    }
+  }
+}
+close $file
+
 report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 1 \
   > worst_paths.txt
+report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} -digits 1 \
+  -from $launch -to $capture > worst_internal_paths.txt
