@@ -12,6 +12,7 @@ OpenROAD-flow-scripts.
 | `make synth` | full-size synthesis, then slow-corner timing with OpenSTA | `build/synth` |
 | `make synth-sta` | timing again on the last netlist | `build/synth/sta` |
 | `make pnr` | layout build through to the final GDS (several hours, never in CI) | `build/pnr` |
+| `make synth-units` | synthesis and slow-corner timing of each core unit alone (minutes per unit) | `build/synth-units` |
 | `make gate` | gate-level reset and flood check of the `make synth` netlist in Icarus Verilog | `build/gate` |
 
 Every flow first copies `rtl/` and `syn/` into its build folder and runs on that copy, so
@@ -103,6 +104,73 @@ The slang frontend reads the RTL. Full adders are left to ABC (`ADDER_MAP_FILE` 
 and `SYNTH_ARGS` keeps the flow default, since `-noabc` gave slightly less slack and more
 cells on ASAP7. Yosys runs with `TMPDIR=/tmp` because ABC can hang otherwise. The full-size
 build takes about 15 minutes on one core.
+
+## Unit timing
+
+The full-size run takes hours, so `make synth-units` gives a figure per unit in minutes. Yosys
+elaborates the full-size `icn_switch` once with slang and the include path of
+`rtl/icn_switch.f`, and then synthesizes each unit from its own instance, so every unit gets
+exactly the parameters the top gives it. Port units are taken from trunk 0 (the scheduler of
+path 12 and the merge sublayer of `g_trunk[0]`). Mapping uses the libraries, the dont-use list
+and the ABC speed script of the flow at the slow corner (RVT, SS), with the ABC target set to
+the core period read from `syn/constraint.sdc` (2.5 ns). The RAM macros stay black boxes and
+are timed with their fakeram Liberty.
+
+OpenSTA then times the unit alone. The unit's `clk` carries `clk_core` at 2.5 ns as an ideal
+clock. Every other input and every output gets an external delay of 750 ps, that is 30% of
+the period, as the SDC gives the APB and time ports of the top, so a path that runs straight
+through a unit from port to port has 1 ns. Inputs are driven by `BUFx2` and outputs load
+3.9 fF. The unit's `rst_n` is timed like any other input, because at the top it comes from
+a synchronizer flop. Nets with more than 24 loads get `BUFx4` trees as in `make synth`. There
+is no placement and no wire load, so the slacks will shrink in the layout.
+
+Each unit has 600 s for synthesis and timing together (`UNIT_TIMEOUT`). A unit past it is
+listed as not finished, and one that stops with an error as failed. Units run two at a time
+(`UNIT_JOBS`), and `UNITS_ONLY` selects some of them. The target fails when a unit does not
+finish, fails or has negative slack. The table goes to `build/synth-units/summary.txt`, and
+each unit's folder holds these files.
+
+| File | Contents |
+| --- | --- |
+| `result.txt` | the unit's two lines of the table |
+| `registers.txt` | the 20 worst registers on register to register paths, one path each |
+| `worst_paths.txt` | full OpenSTA reports of the worst paths of every path group |
+| `worst_internal_paths.txt` | the same for register to register paths |
+| `netlist.v`, `synth.log`, `sta.log` | netlist and logs |
+
+A register to register path starts at a flop or macro clock pin and ends at a flop or macro
+input, so it does not depend on the port budget. The depth counts the cells between launch and
+capture, without the added fanout buffers.
+
+### Measured units
+
+These figures were measured by `make synth-units` on the RTL of commit 2dbddec, three units at
+a time on a shared 8-core machine. They are unit-level figures with ideal clocks, no placement
+and no wires, and the port budget above. Every unit meets 2.5 ns. Slacks are in ps.
+
+| Unit | Instance | Worst slack | Worst path | Register to register slack | Register to register path | Cells | Area (um2) | RAM macros |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `icn_sched` | `g_path[12].g_on.u_sched` | +455.8 | `sts_tx_pre` to `u_cbs.cbs_frac_q[56]` | +1096.1 | `wire_pre_act_q` to `u_cbs.cbs_frac_q[56]`, 25 cells | 29,571 | 4,158 | 1 |
+| `icn_sched_cbs` | `g_path[12].g_on.u_sched.u_cbs` | +515.6 | `cbs_send_slope[198]` to `cbs_frac_q[2]` | +1134.0 | `cbs_int_q[73]` to `cbs_frac_q[68]`, 25 cells | 6,812 | 823 | 0 |
+| `icn_sched_window` | `g_path[12].g_on.u_sched.u_gate.u_window` | +549.2 | `time_step` to output `swap_now` | +1550.2 | `cmt_state_q[3]` to `sl_d_q[53]`, 19 cells | 15,365 | 2,085 | 0 |
+| `icn_frer_pipe` | `u_frer.u_pipe` | +737.2 | `adm_valid` to output `hold` | +1653.4 | `u_state_ram` macro `rdata_out[24]` to `u_latent.lat_minus_q[29]`, 11 cells | 6,149 | 826 | 5 |
+| `icn_stream_id` | `u_hdr.u_stream_id` | +1167.9 | `id_vid[9]` to `sid_s1_match_q[65]` | +1860.7 | `sid_type_q[106]` to `sid_s1_match_q[106]`, 10 cells | 68,630 | 9,337 | 0 |
+| `icn_qci_pipe` | `u_qci.u_pipe` | +1225.1 | `gate_new[15]` to `m3_rem_q[10]` | +1468.9 | `u_meter.m4_csum_q[2]` to `u_meter.m5_e_ref_q[35]`, 17 cells | 11,557 | 1,627 | 4 |
+| `icn_qci_gate` | `u_qci.u_gate` | +829.8 | `time_step` to output `chg_done` | +1236.5 | `vr_q[958]` to `v2_cyc_sec_p1_q[47]`, 15 cells | 35,642 | 5,268 | 2 |
+| `icn_mac_merge` | `g_trunk[0].g_on.u_port.u_merge` | +727.8 | `e_valid` to output `p_ready` | +1898.4 | `u_codec.txc_state_q[3]` to `mm_settle_q[0]`, 9 cells | 2,174 | 314 | 0 |
+| `icn_bqm_qm` | `u_bqm.u_qm` | +716.9 | `enable` to output `rel_ready[10]` | +1736.2 | `u_refs.u_refs_ram` macro `rdata_out[0]` to its `wdata_in[63]`, 11 cells | 39,584 | 5,882 | 4 |
+| `icn_bqm_qm_issue` | `u_bqm.u_qm.u_issue` | +614.4 | `busy_queue[9]` to output `flush_issue` | +1806.8 | `deq_slot_valid_q[0]` to `deq_class_q[0]`, 12 cells | 4,823 | 709 | 0 |
+| `icn_fwd_fdb` | `u_fwd.u_fdb` | +704.1 | `lu_valid` to output `age_ready` | +1916.0 | `fdb_acc_entry_q[78]` to `fdb_wb_bucket_q[3]`, 10 cells | 7,773 | 1,110 | 3 |
+| `icn_hdr` | `u_hdr` | +506.8 | `post_valid[6]` to output `post_ready[10]` | +1763.6 | `hdr_w1_q[39]` to `u_stream_id.sid_s1_match_q[24]`, 12 cells | 74,521 | 10,400 | 0 |
+| `icn_fe` | `u_fe` | +399.7 | `ev_valid[18]` to output `ev_ready[28]` | +1718.5 | `u_ev_arb.arb_mask_q[18]` to `fe_a_q[35]`, 14 cells | 18,520 | 2,518 | 0 |
+| `icn_time` | `u_time` | +1221.5 | `time_sec_q[2]` to `time_sec_q[47]` | +1221.5 | the same, 20 cells | 3,874 | 620 | 0 |
+
+The worst path of every unit but `icn_time` starts at a unit port, and in eight units it runs
+straight through to an output, mostly a ready or status output that depends on an input valid.
+Its slack rests on the 30% budget at both ends. Such a path must still meet the cycle when it
+is joined to the logic in front of and behind it at the top, which only the full-size run
+shows. The longest unit took 518 s (`icn_stream_id`, 475 s of it in Yosys) on the loaded
+machine, so a busier machine can push it past the 600 s limit.
 
 ## Layout build
 
