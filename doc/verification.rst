@@ -1033,18 +1033,33 @@ Timing and synthesis
 * After placement the packet buffer's write enable reached 24 macros across about 400 um with only
   0.21 ns of slack (``make pnr``, before clock tree and routing). Every bank now registers its own
   copy of the access, but the layout build has not been rerun to confirm the gain.
-* Two scheduler paths are doubtful at 400 MHz on ASAP7, by a count of about 22 to 26 gate levels,
-  and have not been timed by synthesis. They are the countdown of each gate window slot (a 34-bit
-  subtract ahead of the shift, swap and append muxes) and a shaper's credit step (a 21-bit add
-  ahead of the signed limit compares and their muxes).
-* Two more paths are estimated over the budget of 12 to 14 gate levels by a count, not by
-  synthesis. FRER stage 2 into ``ev_valid`` has the sequence distance compare, the case decode,
-  the 32-bit lost mask and its OR, about 15 to 17 levels, with the history shift in the same
-  cycle. The stream identification key fans out to 128 comparators and adds 3 to 4 levels of
-  buffering to the 60-bit compare. Registering the lost mask and a copy of the key per group of
-  32 entries would remove both.
-* The keep select of the queue manager's picks sits behind its issue decision, about two gate
-  levels on a path already close to the budget, and has not been timed by synthesis.
+* Every core unit timed alone by ``make synth-units`` meets 2.5 ns at the slow corner, so no
+  unit has negative slack. These are unit-level figures, with an ideal clock, no placement, no
+  wires and 30% of the cycle outside every unit port (see the synthesis README, "Unit timing"),
+  and they do not stand in for the full-size figure. The tightest unit is ``icn_fe`` at
+  +0.40 ns, on a path from ``ev_valid[18]`` straight through to ``ev_ready[28]``. The tightest
+  register to register path is in ``icn_sched`` at +1.10 ns, from ``wire_pre_act_q`` through
+  25 cells to the credit fraction ``u_cbs.cbs_frac_q[56]``.
+* The paths that a gate count had put over the budget meet the cycle when timed in their unit.
+
+  ================================  ==========================================================
+  Path                              Worst slack in its unit (``make synth-units``)
+  ================================  ==========================================================
+  Gate window slot countdown        ``icn_sched_window``, +1.64 ns into ``wlk_left_lo_q`` (17
+                                    cells); the unit's worst is +0.55 ns from ``time_step`` to
+                                    ``swap_now``
+  Shaper credit step                ``icn_sched_cbs``, +1.13 ns from ``cbs_int_q`` to
+                                    ``cbs_frac_q`` (25 cells), and +0.52 ns from the
+                                    ``cbs_send_slope`` input
+  FRER stage 2 into ``ev_valid``    ``icn_frer_pipe``, +1.83 ns into ``ev_valid_q`` (12 cells);
+                                    the unit's worst register path is +1.65 ns, from the state
+                                    RAM to ``u_latent.lat_minus_q``
+  Stream identification key fanout  ``icn_stream_id``, +1.17 ns from the ``id_vid`` input to
+                                    ``sid_s1_match_q`` and +1.86 ns register to register
+  Keep select of the picks          ``icn_bqm_qm_issue``, +1.83 ns into ``rel_pick_q`` (12
+                                    cells); the unit's worst is +0.61 ns from ``busy_queue`` to
+                                    ``flush_issue``
+  ================================  ==========================================================
 
 Checkers and models
 ~~~~~~~~~~~~~~~~~~~
