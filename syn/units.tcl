@@ -22,7 +22,7 @@ if {$step eq "elab"} {
   yosys read_verilog -lib rtl/macros/fakeram7_2048x39.v rtl/macros/fakeregfile_128x64.v
   yosys read_slang -f rtl/icn_switch.f --top icn_switch -D SYNTHESIS --keep-hierarchy \
     --compat=vcs --ignore-assertions
-  # init values from slang upset the flop mapping, so they are dropped as the flow does
+  # init attributes are dropped to work around a yosys-slang problem, as the flow does
   yosys setattr -unset init
   yosys write_rtlil $env(ICN_UNIT_RTLIL)
   return
@@ -191,7 +191,7 @@ proc path_fields {path {columns ""}} {
             [pin_label [get_property $path startpoint]] [pin_label [get_property $path endpoint]]]
 }
 
-# Paths that neither start nor end at a unit port, whose delays are only an estimate
+# Register to register paths, which do not depend on the port budget
 set launch [all_registers -clock_pins]
 set capture [all_registers -data_pins]
 foreach cell [get_cells *] {
@@ -222,8 +222,12 @@ proc register_name {pin} {
   return $name
 }
 
-set ends [lsort -real -index 0 [lmap end [find_timing_paths -path_delay max \
-  -group_path_count 20000 -endpoint_path_count 1 -from $launch -to $capture] {list [get_property $end slack] $end}]]
+set ends {}
+foreach end [find_timing_paths -path_delay max -group_path_count 20000 -endpoint_path_count 1 \
+               -from $launch -to $capture] {
+  lappend ends [list [get_property $end slack] $end]
+}
+set ends [lsort -real -index 0 $ends]
 set seen [dict create]
 set file [open registers.txt w]
 foreach entry $ends {
