@@ -1033,8 +1033,8 @@ Timing and synthesis
 * After placement the packet buffer's write enable reached 24 macros across about 400 um with only
   0.21 ns of slack (``make pnr``, before clock tree and routing). Every bank now registers its own
   copy of the access, but the layout build has not been rerun to confirm the gain.
-* Every core unit timed alone by ``make synth-units`` meets 2.5 ns at the slow corner, so no
-  unit has negative slack. These are unit-level figures, with an ideal clock, no placement, no
+* Each of the 14 core units that ``make synth-units`` times alone meets 2.5 ns at the slow
+  corner, so no unit has negative slack. These are unit-level figures, with an ideal clock, no placement, no
   wires and 30% of the cycle outside every unit port (see the synthesis README, "Unit timing"),
   and they do not stand in for the full-size figure. The tightest unit is ``icn_fe`` at
   +0.40 ns, on a path from ``ev_valid[18]`` straight through to ``ev_ready[28]``. The tightest
