@@ -813,20 +813,25 @@ Code coverage
 -------------
 
 Every unit testbench is built with Verilator's line coverage and with ``--coverage-user`` for the
-cover properties of the bound checkers, and ``tb_top`` with the cover properties only. Each run
+cover properties of the bound checkers, and ``tb_top`` with the cover properties and with line
+points only in the RTL files that no unit testbench builds (``dv/coverage/coverage_top.vlt``). Each run
 of ``make test`` then leaves a ``coverage.dat`` in its test folder. ``dv/coverage/coverage.vlt``
 turns line coverage off for the testbench, the checkers and the reference model, so only the
 RTL has line points. A test that stops on a failed assertion or runs into its wall-clock limit
 writes no ``coverage.dat``, while one that fails its own checks still reaches ``$finish`` and
 writes it.
 
-``tb_top`` carries no line points because its build with them takes too long. On the shared
-machine, with two compile jobs and a load average of 20 to 30, it had not finished after 1 hour
-50 minutes and was stopped, against about an hour for the same build without coverage. The
-instrumented model has one C++ file of 8.7 MB that takes over half an hour of CPU time alone.
-So the line and branch figures come from the unit testbenches, and ``make coverage`` lists the
-RTL files that no unit testbench builds. It fails while no top-level run carries line coverage
-or a file has no data, unless ``coverage-top`` and ``coverage-files`` are listed known issues.
+Line points on the whole of ``tb_top`` make its build too long for CI. On the shared machine,
+with two compile jobs and a load average of 20 to 30, such a build had not finished after 1 hour
+50 minutes and was stopped, against about an hour for the same build without coverage, and its
+model had one C++ file of 8.7 MB that took over half an hour of CPU time alone. So the line and
+branch figures of every file that a unit testbench builds come from the unit testbenches, and
+``tb_top`` adds the files that only it builds. Of those, ``icn_tick`` has points. The top level
+``icn_switch``, ``icn_ts``, ``icn_fwd`` and three helpers of the buffer manager
+(``icn_bqm_first``, ``icn_bqm_ones`` and ``icn_bqm_sel``) hold only instances and continuous
+assignments without a ``?:``, which get no point in Verilator 5.052, so no run can give them data.
+``make coverage`` lists every RTL file without data and fails on it unless ``coverage-files`` is a
+listed known issue, and it fails when no top-level run carries line points.
 
 ``make coverage`` merges the files with ``verilator_coverage``, keeps the points of ``rtl/``,
 drops the excluded ones and prints the line and branch figures and every row of the cover point
@@ -895,10 +900,10 @@ branches taken                  90 %      98.0 % (2,741 of 2,798), unit testbenc
 cover points hit                all 49    43 of 49
 ==============================  ========  ====================================================
 
-Seven RTL files have no line data, because no unit testbench builds them: the top level
-``icn_switch``, ``icn_ts``, ``icn_fwd``, ``icn_tick`` and three small helpers of the buffer
-manager. The line and branch figures therefore leave out the wiring of the top level, which only
-``tb_top`` runs. Six cover points have no cover property yet and are listed in
+Six RTL files have no line data, because they hold no statement that Verilator counts: the top
+level ``icn_switch``, ``icn_ts``, ``icn_fwd`` and three small helpers of the buffer manager. The
+line and branch figures therefore leave out the wiring of the top level, which only ``tb_top``
+runs. Six cover points have no cover property yet and are listed in
 ``dv/tests/known_issues.txt``. Every other cover point was hit.
 
 Planned tests of units not built yet
@@ -1069,10 +1074,12 @@ Checkers and models
 Coverage and CI
 ~~~~~~~~~~~~~~~
 
-* The line and branch figures come from the unit testbenches only, because ``tb_top`` is built
-  with the cover properties alone (see "Code coverage"). Seven RTL files have no line data, the
-  top level ``icn_switch`` among them, and ``make coverage`` passes on them only because
-  ``coverage-top`` and ``coverage-files`` are listed known issues.
+* The line and branch figures of every file that a unit testbench builds come from the unit
+  testbenches only, because ``tb_top`` carries line points only in the files that no unit
+  testbench builds (see "Code coverage"). Six RTL files, the top level ``icn_switch`` among them,
+  hold only instances and continuous assignments and have no line data, and ``make coverage``
+  passes on them only because ``coverage-files`` is a listed known issue. Toggle coverage, which
+  would measure them, is not run.
 * Six cover points have no cover property or counting log line yet. They are the class 7 frame
   enqueued during a spur's gap, the request on the last nibble of a frame, the receive reset before
   a fragment's end enters the FIFO, the 40 ns window shorter than a frame, the SetAndHoldMAC close

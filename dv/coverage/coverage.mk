@@ -3,9 +3,8 @@
 COVERAGE_FLAGS ?= --coverage-line --coverage-user dv/coverage/coverage.vlt
 VFLAGS    += $(COVERAGE_FLAGS)
 
-# tb_top counts only the cover properties. With line coverage its build did not finish within
-# two hours on the shared machine, which CI cannot afford.
-TOP_COVERAGE_FLAGS ?= --coverage-user dv/coverage/coverage.vlt
+# tb_top counts the cover properties, and lines only where no unit testbench does
+TOP_COVERAGE_FLAGS ?= --coverage-line --coverage-user dv/coverage/coverage_top.vlt
 TOP_FLAGS += $(TOP_COVERAGE_FLAGS)
 
 .PHONY: coverage
