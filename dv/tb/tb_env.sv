@@ -100,9 +100,14 @@ package tb_env_pkg;
         "frer_replication_1": test_frer_replication(1);
         "frer_replication_2": test_frer_replication(2);
         "frer_replication_3": test_frer_replication(3);
-        "frer_cases":       test_frer_cases();
+        "frer_cases_1":     test_frer_cases(1);
+        "frer_cases_2":     test_frer_cases(2);
+        "frer_cases_3":     test_frer_cases(3);
+        "frer_cases_4":     test_frer_cases(4);
         "stream_id":        test_stream_id();
-        "qci":              test_qci();
+        "qci_1":            test_qci(1);
+        "qci_2":            test_qci(2);
+        "qci_3":            test_qci(3);
         default: begin
           fail($sformatf("unknown test %s", test_name));
           verdict();

@@ -535,14 +535,24 @@
     tb_model::strict[4] = 0;
   endtask
 
-  task test_frer_cases();
+  // The directed cases run as parts of their own seeds. The reset case waits out a 2 ms timer
+  // and the latent case two latent test periods, so each of them is a part of its own.
+  localparam int FRER_CASE_PARTS = 4;
+
+  task test_frer_cases(int part);
+    gen = new(seed * 1000 + 800 + part);
+    note($sformatf("frer cases part %0d of %0d", part, FRER_CASE_PARTS));
     power_on();
     agent(0).keep_egress = 1;
-    frer_case_wrap();
-    frer_case_congestion();
-    frer_case_reset();
-    frer_case_latent();
-    frer_case_generation();
+    case (part)
+      1: begin
+        frer_case_wrap();
+        frer_case_congestion();
+      end
+      2: frer_case_generation();
+      3: frer_case_reset();
+      default: frer_case_latent();
+    endcase
   endtask
 
   // ------------------------------------------------------------------------------------------

@@ -241,9 +241,17 @@
                      10 + (frames * 3) / 8));
   endtask
 
-  task test_qci();
+  // The cases run as parts of their own seeds, so that each fits the CI time. The meter run
+  // needs its whole 8 ms and is a part of its own.
+  localparam int QCI_PARTS = 3;
+
+  task test_qci(int part);
+    gen = new(seed * 1000 + 700 + part);
+    note($sformatf("qci part %0d of %0d", part, QCI_PARTS));
     power_on();
-    qci_case_reasons();
-    qci_case_schedule();
-    qci_case_meter_run();
+    case (part)
+      1: qci_case_reasons();
+      2: qci_case_schedule();
+      default: qci_case_meter_run();
+    endcase
   endtask
