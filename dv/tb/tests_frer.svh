@@ -348,7 +348,7 @@
   task frer_case_congestion();
     int got[$], markers[$];
     int want[8] = '{2, 1, 0, 0, 0, 0, 0, 0};
-    logic [31:0] admission_before, admission_after;
+    logic [31:0] admission_before, admission_after, refused_before, refused_after;
     int ports[$];
     int numbers[$];
 
@@ -365,10 +365,12 @@
     for (int i = 0; i < 3; i++) send(13, make_frame(mac_of(1, 9), mac_of(13, 9), 250, -1, 0, 0, 16'h88B5, gen));
     wait_sent();
     #2000;
+    read_counter(1, 32 + ICN_RSN_ADMISSION, refused_before);
     ports = '{12};
     numbers = '{50};
     frer_sequence(listener(2), ports, numbers, 1000.0);
     #1000000;
+    read_counter(1, 32 + ICN_RSN_ADMISSION, refused_after);
     wr(bqm_reg(12'h020), 32'h100);
     #10000;
     ports = '{13, 12, 13};
@@ -391,6 +393,14 @@
     read_counter(1, 32 + ICN_RSN_ADMISSION, admission_after);
     if (admission_after == admission_before) fail("congestion case: no copy refused at spur 1");
     expect_frer_counts(2, want, "congestion case");
+
+    // Spur 1 sees no other frame while number 50 from trunk 12 arrives, so a refusal counted
+    // then is that copy's
+    if (refused_after - refused_before == 1 && got == '{50, 51} && markers == '{13, 12})
+      note("cover: copy 50 from trunk 12 refused at admission on spur 1, the copy from trunk 13 passed");
+    else
+      note($sformatf("congestion case: %0d refusals at spur 1 while copy 50 from trunk 12 arrived",
+                     refused_after - refused_before));
   endtask
 
   task frer_case_reset();

@@ -206,6 +206,21 @@
     return mp.mon_open ? mp.mon_acc.size() : 0;
   endfunction
 
+  // The request delay bounds of the cuts so far place an express frame's request between two
+  // instants. The request hit the last nibble of the frame before it when both fall inside that
+  // nibble, that is within half a byte before the frame's end boundary.
+  function void note_last_nibble(int port, line_item item, tb_mm::fragment_record f);
+    realtime boundary = f.t_smd + real'(1 + f.count + 4) * byte_ns(port);
+    realtime earliest = item.t_start + request_lo;
+    realtime latest = item.t_start + request_hi;
+    if (earliest >= boundary - byte_ns(port) / 2.0 && latest <= boundary)
+      note($sformatf("cover: port %0d request %0.0f to %0.0f ns before the end of the frame, on its last nibble",
+                     port, real'(boundary - latest), real'(boundary - earliest)));
+    else
+      note($sformatf("port %0d: request %0.0f to %0.0f ns before the end of the frame, not bounded to its last nibble",
+                     port, real'(boundary - latest), real'(boundary - earliest)));
+  endfunction
+
   task test_blocking();
     int spur_lengths[5] = '{1522, 1522, 600, 300, 200};
     line_item item;
@@ -275,6 +290,7 @@
     f = fragment_before(spur, $realtime);
     if (f == null || !f.final_fragment || f.offset != 0)
       fail("phase last nibble: the frame before the express frame was preempted");
+    else note_last_nibble(spur, item, f);
 
     // Trunk egress: back-to-back preemptable frames from trunk 12, express frames from spurs
     wait_sent(12000.0);
@@ -634,6 +650,7 @@
       tb_mm::fragment_record f = fragment_before(spur, $realtime);
       if (f == null || !f.final_fragment || f.offset != 0)
         fail("phase last nibble: the frame before the express frame was preempted");
+      else note_last_nibble(spur, item, f);
     end
   endtask
 
@@ -756,18 +773,31 @@
   localparam int RESET_AT_END = 1;
   localparam int RESET_BETWEEN = 2;
 
+  // Exact time rx_dv of a port last fell
+  realtime rx_fall[NUM_PORTS];
+
+  task watch_rx_fall(int port);
+    while (rx_dv_of(port)) @(vif.mii_rx_dv or vif.gmii_rx_dv);
+    rx_fall[port] = $realtime;
+  endtask
+
   // Receive reset on a three-fragment frame, then an access and a frame right after
   task rx_reset_case(int port, int dest, int place, int index);
     line_item item, after;
-    logic [31:0] status;
+    logic [31:0] status, resets_before, resets_after;
+    realtime t_reset;
     bit spur = port < NUM_SPUR;
     item = preempt_item(sink_of(dest), mac_of(port, index), 200, '{60, 130});
 
     // The spur's reset between fragments starts 2 us after rx_dv falls and lasts 1 us, so fragment
     // 1 waits 20 byte times to start after the reset's 16 recovery clocks
     if (place != RESET_IN_FRAGMENT) item.ipg = spur ? 20 : 60;
+    if (place == RESET_AT_END) read_counter(port, ICN_MIB_DROP_BASE + ICN_RSN_RX_RESET, resets_before);
     send_item(port, item);
     wait_rx_start(port);
+    fork
+      watch_rx_fall(port);
+    join_none
     while (rx_dv_of(port)) #(spur ? 20.0 : 1.0);
 
     // rx_dv falls on a falling receive clock edge, so RESET_AT_END lands between the edge that
@@ -780,6 +810,7 @@
       RESET_AT_END: #(spur ? 400.0 : 7.0);
       default: #(spur ? 2000.0 : 40.0);
     endcase
+    t_reset = $realtime;
     line_reset_pulse(port, 0, spur ? 1000.0 : 40.0);
     mm_status(port, status);
     if (!status[3]) fail($sformatf("port %0d: PORT_MM_STATUS %08x after a receive reset", port, status));
@@ -788,6 +819,20 @@
     tb_model::expect_frame(dest, after.data);
     send_item(port, after);
     wait_expected(dest, 3000.0);
+
+    // The PHY model drives rx_dv on a falling receive clock edge, so the edge that samples it
+    // low comes half a period later and the next one a period after that
+    if (place == RESET_AT_END) begin
+      real period = (spur ? 400.0 : 8.0) * (1.0 + agent(port).rx_ppm * 1.0e-6);
+      real after_fall = real'(t_reset - rx_fall[port]);
+      read_counter(port, ICN_MIB_DROP_BASE + ICN_RSN_RX_RESET, resets_after);
+      if (after_fall > period / 2.0 && after_fall < 1.5 * period && resets_after - resets_before == 1)
+        note($sformatf("cover: port %0d receive reset %0.1f ns after rx_dv fell, before the next receive clock edge, counted as RX_RESET",
+                       port, after_fall));
+      else
+        note($sformatf("port %0d: receive reset %0.1f ns after rx_dv fell, %0d RX_RESET drops", port, after_fall,
+                       resets_after - resets_before));
+    end
   endtask
 
   // Receive resets of all three places on one port, with the drop reasons of the aborted frames

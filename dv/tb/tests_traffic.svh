@@ -451,9 +451,10 @@
     begin
       int seen = agent(0).egress.size();
       line_item late = item_of(marked_frame(mac_of(0), mac_of(12, 0), 64, 1, 7, 8'hC7));
+      line_item waiting = item_of(marked_frame(mac_of(0), mac_of(12, 0), 64, 1, 6, 8'hB6));
       realtime first_end;
       send(12, marked_frame(mac_of(0), mac_of(12, 0), 200, 1, 0, 8'hA0));
-      send(12, marked_frame(mac_of(0), mac_of(12, 0), 64, 1, 6, 8'hB6));
+      send_item(12, waiting);
       while (!vif.mii_tx_en[0]) #100;
       while (vif.mii_tx_en[0]) #100;
       first_end = $realtime;
@@ -467,6 +468,19 @@
       else if (marker_of(agent(0).egress[seen + 1].data) != 'hC7)
         fail($sformatf("spur 0 sent marker %02x after the first frame, expected the class 7 frame that waited in the gap",
                        marker_of(agent(0).egress[seen + 1].data)));
+
+      // The class 7 frame started on trunk 12 after the first frame had left spur 0 and had
+      // been received before the next frame rose, so it was enqueued in the gap
+      if (agent(0).egress.size() == seen + 3) begin
+        egress_record first_out = agent(0).egress[seen];
+        egress_record next_out = agent(0).egress[seen + 1];
+        if (marker_of(next_out.data) == 'hC7 && waiting.t_last < first_out.t_end && late.t_start > first_out.t_end &&
+            late.t_last < next_out.t_rise)
+          note($sformatf("cover: class 7 frame enqueued in the gap of spur 0, %0.1f us after the last frame and %0.1f us before the next rose",
+                         (late.t_last - first_out.t_end) / 1000.0, (next_out.t_rise - late.t_last) / 1000.0));
+        else
+          note("gap case: the class 7 frame was not seen arriving inside the gap");
+      end
     end
 
     // Six spurs at line rate into spur 0: two frames per queue, one cell for class 1
