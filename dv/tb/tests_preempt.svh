@@ -208,9 +208,10 @@
 
   // The request delay bounds of the cuts so far place an express frame's request between two
   // instants. The request hit the last nibble of the frame before it when both fall inside that
-  // nibble, that is within half a byte before the frame's end boundary.
+  // nibble, that is within half a byte before the frame's end boundary. A final fragment's count
+  // includes its CRC, so cut_time gives that boundary.
   function void note_last_nibble(int port, line_item item, tb_mm::fragment_record f);
-    realtime boundary = f.t_smd + real'(1 + f.count + 4) * byte_ns(port);
+    realtime boundary = cut_time(port, f);
     realtime earliest = item.t_start + request_lo;
     realtime latest = item.t_start + request_hi;
     if (earliest >= boundary - byte_ns(port) / 2.0 && latest <= boundary)
