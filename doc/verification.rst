@@ -254,17 +254,17 @@ transmit clock stopped in mid-frame                         ``unit-spur_mac``, `
 every line domain reset alone in mid-traffic                ``top-reset_lines``, ``top-reset_core``
 frame on the first receive edge after a reset               ``top-reset_lines``, ``top-reset_core``
 frame forwarded just after a trunk transmit reset ends      ``top-reset_tx_release``
-class 7 frame enqueued during a spur's gap                  ``top-congestion``
+class 7 frame enqueued during a spur's gap                  ``top-congestion`` (counted)
 every egress edit (insert, remove, VID 0 rewrite)           ``unit-reader``, ``top-vlan``
 request one nibble before the minimum fragment              ``top-blocking`` (counted)
 request on the nibble completing the minimum                ``top-preempt_corners`` (counted)
-request on the last nibble of a frame                       ``top-blocking``, ``top-preempt_corners``
+request on the last nibble of a frame                       ``top-blocking``, ``top-preempt_corners`` (counted)
 123-byte continuation, request as it starts                 ``top-blocking`` (counted)
 express frame arriving during verify                        ``top-preempt_corners`` (counted)
 jabber cut-off in a preemptable fragment                    ``top-preempt_corners``
 start fragment while a frame is open                        ``top-preempt_errors``
 receive reset between two fragments of a frame              ``top-preempt_resets``
-receive reset before a fragment's end enters the FIFO       ``top-preempt_resets``
+receive reset before a fragment's end enters the FIFO       ``top-preempt_resets`` (counted)
 transmit reset while a preemptable frame is open            ``top-preempt_resets``
 gate interval of 40 ns, window shorter than a frame         ``top-gates``
 gate closed by an entry of 40 ns only                       ``top-gate_cases``
@@ -276,17 +276,17 @@ swap closing the gate of a frame on the wire                ``top-gate_cases``
 shaper credit at its high and at its low limit              ``top-cbs``
 SFD edge at every phase of the core clock                   ``top-timestamps`` (ten bins, counted)
 skew of 30 numbers with either trunk leading                ``top-frer_replication_1`` to ``_3`` (counted)
-sequence wrap with duplicates out of order                  ``top-frer_cases``, ``top-frer_replication_1`` to ``_3``
-copy refused at admission, other path's copy passes         ``top-frer_cases``
-number outside the history above and below                  ``top-frer_cases``
-reset timer run-out with no frame after it                  ``top-frer_cases`` (``FRER_STATE`` read)
-latent error test on a silent path                          ``top-frer_cases``
+sequence wrap with duplicates out of order                  ``top-frer_cases_1``, ``top-frer_replication_1`` to ``_3``
+copy refused at admission, other path's copy passes         ``top-frer_cases_1`` (counted)
+number outside the history above and below                  ``top-frer_cases_3``
+reset timer run-out with no frame after it                  ``top-frer_cases_3`` (``FRER_STATE`` read)
+latent error test on a silent path                          ``top-frer_cases_4``
 several entries matching one frame                          ``top-stream_id`` (counted)
-R-TAG inserted after a VLAN tag                             ``top-frer_cases``
-frame longer than the octets left in a gate entry           ``top-qci``
-closed due to invalid rx latched and cleared                ``top-qci``
-mark-all-frames-red latched, refill, then cleared           ``top-qci``
-IPV class of an open gate entry                             ``top-qci``
+R-TAG inserted after a VLAN tag                             ``top-frer_cases_2``
+frame longer than the octets left in a gate entry           ``top-qci_2``
+closed due to invalid rx latched and cleared                ``top-qci_1``
+mark-all-frames-red latched, refill, then cleared           ``top-qci_1``
+IPV class of an open gate entry                             ``top-qci_2``
 ==========================================================  ========================================
 
 Top-level tests
@@ -329,7 +329,9 @@ minutes of wall time each.
 To aim a request at a given nibble, ``top-blocking`` and ``top-preempt_corners`` first send
 express frames at random phases and take the mean time from the send to the byte boundary where
 the switch cut, which is half a byte more than the request's own delay. The directed phases are
-then aimed from that mean, and the fragment that was cut is checked against the aim.
+then aimed from that mean, and the fragment that was cut is checked against the aim. A request
+on the last nibble of a frame cuts nothing, so it is counted only when the bounds of the delay,
+taken from the random cuts, place the whole range of the request inside the frame's last nibble.
 
 The scheduled-traffic and timestamp tests set the PTP time first and give the model a sample of
 the time bus after every set or offset. Where they need preemption they set ``disableVerify``,
@@ -356,7 +358,8 @@ Test                         What it checks
 ``top-host``                 injection to several ports, extraction of trapped frames
 ``top-host_pop``             ``HOST_RX_POP`` in mid-frame, after a whole frame and with nothing ready
 ``top-congestion``           several spurs to one spur, strict priority, a class 7 frame enqueued during a gap going
-                             first, admission drops
+                             first, admission drops. The gap case is counted when the class 7 frame starts on the trunk
+                             after the spur's last frame ended and leaves ahead of a class 6 frame that was waiting
 ``top-traffic``              random traffic on all 14 ports and the host port, static multicast entries, learning,
                              VLANs, congestion
 ``top-errors_rx``            bad FCS, runts, ``rx_er``, oversize on a trunk
@@ -406,7 +409,9 @@ Test                         What it checks
                              frame, a jabber cut-off in a continuation, a verify that fails at ``verifyTime`` 1 ms and
                              ``verifyLimit`` 1 with its counter, interrupt and plain frames after it
 ``top-preempt_resets``       spur and trunk receive resets in a fragment, between two fragments and one receive clock after a
-                             fragment's end, with the drop reasons read after them, transmit resets in a fragment and during
+                             fragment's end, with the drop reasons read after them (the reset after the end is counted
+                             when it falls between the edge that samples ``rx_dv`` low and the next one and adds one
+                             ``RX_RESET`` drop), transmit resets in a fragment and during
                              an express frame between two fragments, each followed by an access, a new verify and a frame
 ``top-gates``                random lists on spurs 0 and 1 and trunks 12 and 13 (1 to 6 entries, intervals of 40 ns, windows
                              shorter than a frame, cycles that cut or stretch the list), changed at random base times, most
@@ -450,20 +455,24 @@ Test                         What it checks
                              it missed the skew of 30 either way, the wrap with late copies or a loss on either trunk
 ``top-frer_replication_2``   part 2, the same on its own seed with trunk 13 leading first
 ``top-frer_replication_3``   part 3, the same on its own seed with the first leader drawn at random
-``top-frer_cases``           a wrap with duplicates out of order and late numbers on both trunks, a copy refused by a full
-                             class queue on spur 1 while the other path's copy passes, rogue numbers above and below the
-                             history, the reset timer with ``FRER_STATE`` before and after, latent error detection passing
-                             while both paths deliver and flagging a silent path (``FRER_LATENT_STATUS``, interrupt status
-                             bit 11, ``irq``, clearing), generation on two trunks from 65,534 with the R-TAG after the SA
-                             and after a VLAN tag, a frame keeping its own R-TAG, removal with and without a tag
+``top-frer_cases_1``         a wrap with duplicates out of order and late numbers on both trunks, and a copy refused by a
+                             full class queue on spur 1 while the other path's copy passes. The refusal is counted by a log
+                             line when the ``ADMISSION`` drops of spur 1 rise by exactly one while that copy arrives
+``top-frer_cases_2``         generation on two trunks from 65,534 with the R-TAG after the SA and after a VLAN tag, a frame
+                             keeping its own R-TAG, removal with and without a tag
+``top-frer_cases_3``         rogue numbers above and below the history, the reset timer with ``FRER_STATE`` before and after
+``top-frer_cases_4``         latent error detection passing while both paths deliver and flagging a silent path
+                             (``FRER_LATENT_STATUS``, interrupt status bit 11, ``irq``, clearing)
 ``top-stream_id``            24 random entries over six MACs and two VIDs, six generation functions numbering from their own
                              bases, 60 random frames from four spurs and a trunk whose numbers on trunk 12 tell the handle
                              that the lowest matching entry gave, entries rewritten between frames, a trapped and an
                              injected frame that take no number
-``top-qci``                  every drop reason of stream filtering with the blocked, closed and mark-all-red latches and
-                             their clears, a three-entry gate list on PTP time with an octet limit and an IPV class met by
-                             frames at planned phases, a meter at 1 and 0.5 Mb/s under 4 Mb/s for 8 ms, with the filter
-                             counters read after each part
+``top-qci_1``                every drop reason of stream filtering with the blocked, closed and mark-all-red latches and
+                             their clears, with the filter counters and drop reasons read after them
+``top-qci_2``                a three-entry gate list on PTP time with an octet limit and an IPV class met by frames at
+                             planned phases
+``top-qci_3``                a meter at 1 and 0.5 Mb/s under 4 Mb/s of 100-byte frames for 8 ms, whose passed frames must
+                             be within two of the burst plus 1.5 Mb/s
 ===========================  ==========================================================================================
 
 The replication target runs as three tests. As one run of 240 numbers at one number per 72 us
@@ -474,10 +483,39 @@ a skew of 30 both ways takes at least 60 new numbers. A part ends at about 4.9 m
 time, which is about 13.5 minutes at 6 us per second. On a machine shared with other
 simulations, the three parts took 22.5, 22.9 and 18.0 minutes of wall time, all passing with
 ``frer_duplicates`` and ``frer_losses`` at 0. ``top-stream_id`` was not rerun on this build. On
-the present design ``top-frer_cases`` and ``top-qci`` (seed 1) pass with their egress checks (46
-and 34 copies). Each simulates 10 ms and took about 61 minutes of wall time, 31 minutes of it on
-the CPU, side by side on the shared machine. Coverage adds about a quarter to that, so the
+the design of that time ``top-frer_cases`` and ``top-qci`` (seed 1) passed with their egress
+checks (46 and 34 copies). Each simulated 10 ms and took about 61 minutes of wall time, 31 minutes
+of it on the CPU, side by side on the shared machine. Coverage adds about a quarter to that, so the
 wall-clock limit of a top-level test is 60 minutes.
+
+Both tests now run as parts on their own seeds, and every part holds whole cases with their
+stimulus, their checks and the model's checks at its end. The reset timeout case and the latent
+error case need 3.3 and 4.3 ms of simulated time, and the meter run needs its whole 8 ms, so
+each of them is a part of its own. The wall times below were measured on seed 1 with ``time
+make top-NAME``, three tests at a time on the shared machine (load average 6 to 17), after one
+build of ``tb_top``. The tests with new cover lines ran on the same build. ``top-blocking`` and
+``top-preempt_corners`` ran before a fix that moved the frame's end in their last-nibble line by
+four bytes, and were not rerun after it. The widths of the bounds do not depend on that fix.
+
+=========================  ==========  =========  ======  ====================================
+Test                       Simulated   Wall time  Result  Cover line printed
+=========================  ==========  =========  ======  ====================================
+``top-qci_1``              0.70 ms     3.2 min    passed
+``top-qci_2``              1.80 ms     10.1 min   passed
+``top-qci_3``              8.04 ms     36.4 min   passed
+``top-frer_cases_1``       1.85 ms     11.5 min   passed  copy refused at admission
+``top-frer_cases_2``       0.80 ms     4.2 min    passed
+``top-frer_cases_3``       3.32 ms     11.2 min   passed
+``top-frer_cases_4``       4.34 ms     13.9 min   passed
+``top-congestion``         2.10 ms     9.4 min    passed  class 7 frame in the gap
+``top-blocking``           4.77 ms     24.7 min   passed  none (request delay bounds 605 ns wide)
+``top-preempt_corners``    2.54 ms     13.4 min   passed  none (request delay bounds 800 ns wide)
+``top-preempt_resets``     1.74 ms     9.8 min    passed  receive reset after the end (ports 2 and 12)
+=========================  ==========  =========  ======  ====================================
+
+The meter part is the longest top-level test. It runs at about 5 us per second on a lightly
+loaded machine, which is about 27 minutes for its 8 ms, so it alone still takes most of the CI
+aim of 30 minutes.
 
 The testbench cannot provoke ``TX_UNDERRUN`` from the pins, and it sends no oversize frame on a
 spur because one takes 1.2 ms. The full-size top simulates a few thousand core cycles per
@@ -898,8 +936,8 @@ cover points hit                all 49    43 of 49
 Seven RTL files have no line data, because no unit testbench builds them: the top level
 ``icn_switch``, ``icn_ts``, ``icn_fwd``, ``icn_tick`` and three small helpers of the buffer
 manager. The line and branch figures therefore leave out the wiring of the top level, which only
-``tb_top`` runs. Six cover points have no cover property yet and are listed in
-``dv/tests/known_issues.txt``. Every other cover point was hit.
+``tb_top`` runs. In that run six cover points had no cover property or counting log line and
+were listed in ``dv/tests/known_issues.txt``. Every other cover point was hit.
 
 Planned tests of units not built yet
 ------------------------------------
@@ -1073,18 +1111,20 @@ Coverage and CI
   with the cover properties alone (see "Code coverage"). Seven RTL files have no line data, the
   top level ``icn_switch`` among them, and ``make coverage`` passes on them only because
   ``coverage-top`` and ``coverage-files`` are listed known issues.
-* Six cover points have no cover property or counting log line yet. They are the class 7 frame
-  enqueued during a spur's gap, the request on the last nibble of a frame, the receive reset before
-  a fragment's end enters the FIFO, the 40 ns window shorter than a frame, the SetAndHoldMAC close
-  70 us after the window opens, and the copy refused at admission while the other path's copy
-  passes.
+* Two cover points have no cover property or counting log line yet, the 40 ns window shorter than
+  a frame and the SetAndHoldMAC close 70 us after the window opens.
+* The request on the last nibble of a frame is not counted on seed 1. It cuts nothing, so the
+  testbench can place it only through the bounds of the request delay, and those were 605 ns
+  wide in ``top-blocking`` and 800 ns in ``top-preempt_corners``, against a nibble of 400 ns.
+  Both tests aim the request at the middle of that nibble.
 * The CI run misses its aim of about 30 minutes. From a clean clone on an otherwise idle machine
   with 8 cores, ``make lint elab test coverage`` took 4,404 s (lint, elaboration and the build of
   ``tb_top`` 12 minutes, the tests 61 minutes, eight at a time) and ``make formal mutants`` 383 s,
-  about 80 minutes in all. ``top-qci`` and ``top-frer_cases`` simulate 10 ms each and took 39 and
-  38 minutes, so they alone set the time of the test phase. They should be split into parts on
-  their own seeds, as the replication target is, with the 8 ms meter phase of ``top-qci`` as a
-  part of its own. The full-size top simulates at about 4 to 5 us per second of wall time in
+  about 80 minutes in all. ``top-qci`` and ``top-frer_cases`` simulated 10 ms each and took 39 and
+  38 minutes, so they alone set the time of the test phase. They have since been split into
+  parts (see "Top-level tests"), but the meter part ``top-qci_3`` keeps its 8 ms and took 36
+  minutes on the shared machine, so it now sets that time. The whole CI run has not been repeated
+  since the split. The full-size top simulates at about 4 to 5 us per second of wall time in
   that run (1,600 to 2,000 core cycles a second), and the profile under "Run time" found no single
   cause.
 * ``unit-bqm`` waits for the first init walk after power-up without a bound of its own, unlike the
