@@ -41,7 +41,7 @@ No.  Severity  Failing case                                       Fix           
                being cleared.                                     until the walk ends.
 9    Medium    Frame info needs 87 bits but two macros give 78.   Frame info uses three macros. Receive timestamps   ``unit-bqm``, ``unit-ts``
                                                                   for the host port live in the timestamp unit.
-10   High      FRER recovery ran before admission, so a copy      Admission comes first. History records a number    ``unit-frer``, ``top-frer_cases``
+10   High      FRER recovery ran before admission, so a copy      Admission comes first. History records a number    ``unit-frer``, ``top-frer_cases_1``
                dropped at a full queue was recorded and the       only when a queue accepted the frame.
                other path's copy discarded as a duplicate.
 11   Medium    Hold is active at a list swap and the new list     At a swap hold is released unless the new list     ``unit-gate``, ``top-gate_cases``
