@@ -170,6 +170,7 @@ typedef struct {
 typedef struct {
     fdb_snap *s;
     int n, cap;
+    int pushes;
 } fdb_history;
 
 typedef struct {
@@ -201,6 +202,7 @@ typedef struct {
     int seq;
     int delivered;
     int refused;
+    int voided;
     ps_t t_out;
     int frer, req0, sure_up, seen_gen, gen_port, frer_drop;
 } copy_t;
@@ -238,6 +240,8 @@ typedef struct {
     int ts_req, ts_tag;
     int maybe_disabled;
     int maybe_nobuf;
+    int maybe_reset;
+    ps_t t_settle;
     int nout;
     outcome out[NOUT];
     int copies[NPORT];
@@ -320,6 +324,19 @@ typedef struct {
     ps_t reset_at;
     ps_t frag_end;
 } mm_rx;
+
+/*
+ * The last frame a port handed on, kept until a receive reset can no longer reach it: what it
+ * added to the counters and the FDB, so that a reset before its end crossed can take it back.
+ */
+typedef struct {
+    int frame;
+    int enable;
+    int mm, mm_sure, ok_lo, ok_hi;
+    int learns, bucket, snaps, pushed, full_lo, full_hi, vid;
+    unsigned long long mac;
+    fdb_bucket before;
+} rx_tail;
 
 typedef struct {
     long long lo, hi;
@@ -524,6 +541,7 @@ static struct {
     mm_verify ver[NPORT];
     mm_tx mtx[NPORT];
     mm_rx mrx[NPORT];
+    rx_tail rxt[NPORT];
     ps_t irq_fail_lo[64], irq_fail_hi[64];
     int irq_fail_sure[64], nirq_fail;
     ps_t irq7_clear, irq10_clear;
@@ -609,6 +627,12 @@ static int is_present(int p)
 static ps_t byte_ps(int p)
 {
     return p < TRUNK_BASE ? SPUR_BYTE_PS : p < HOST ? TRUNK_BYTE_PS : 0;
+}
+
+/* Receive clock period: one nibble on a spur, one byte on a trunk */
+static ps_t rx_clock(int p)
+{
+    return p < TRUNK_BASE ? byte_ps(p) / 2 : byte_ps(p);
 }
 
 static void cnt_add(int p, int word, long long lo, long long hi)
@@ -771,6 +795,7 @@ static void fdb_history_push(int b, ps_t t_early, ps_t t_late)
     h->s[h->n].t_late = t_late;
     h->s[h->n].b = m.fdb[b];
     h->n++;
+    h->pushes++;
 }
 
 /* Drop entries that aging has surely removed by t */
@@ -1245,6 +1270,21 @@ static int port_down_in(int e, ps_t t1, ps_t t2)
     return down && up ? 2 : down ? 1 : 0;
 }
 
+/* The port goes down at t inside the end window of copies resolved before t, so they may drop */
+static void down_after_resolve(int e, ps_t t)
+{
+    int q;
+
+    for (q = m.qhead[e]; q < m.qlen[e]; q++) {
+        copy_t *c = &m.copies[m.queue[e][q]];
+        if (c->state == CP_PENDING && c->required && c->t_ready + m.end_window > t) {
+            c->required = 0;
+            c->sure_up = 0;
+            note("port %d: down at %lld ps in the end window of frame %d", e, t, c->frame);
+        }
+    }
+}
+
 /*
  * Admission rules that refuse a copy whatever the queue holds. Returns the reason, 0 when the
  * copy may be admitted, or -1 when the rule changed inside the window.
@@ -1481,6 +1521,12 @@ static void resolve_rx(frame_t *f)
         o.reason = RSN_RX_DISABLED;
         outcome_add(f, &o);
     }
+    if (f->maybe_reset) {
+        outcome o;
+        memset(&o, 0, sizeof(o));
+        o.reason = RSN_RX_RESET;
+        outcome_add(f, &o);
+    }
 }
 
 /* Turn a resolved frame's outcomes into ingress counts and expected copies */
@@ -1515,7 +1561,13 @@ static void make_copies(frame_t *f)
         if (!((any_mask >> e) & 1))
             continue;
 
+        /*
+         * A frame resolved early for a copy on another port has an end window that reaches
+         * past the last call. A port down so far may still come up in that window.
+         */
         down = port_down_in(e, t_ready, t_ready + m.end_window);
+        if (down == 1 && is_present(e) && t_ready + m.end_window > m.now)
+            down = 2;
         if (down == 1) {
             int classes[NOUT], nc = 0;
             for (i = 0; i < f->nout; i++)
@@ -1589,11 +1641,16 @@ static void resolve(frame_t *f)
     make_copies(f);
 }
 
-/* Resolve frames in arrival order whose header window has passed; all of them when forced */
+/*
+ * Resolve frames in arrival order whose header window has passed. Force 1 resolves every frame
+ * that a receive reset can no longer discard, force 2 every frame.
+ */
 static void resolve_due(int force)
 {
     while (m.first_unresolved < m.nframes) {
         frame_t *f = &m.frames[m.first_unresolved];
+        if (!f->resolved && force < 2 && f->t_settle > m.now)
+            break;
         if (!force && !f->resolved && f->t_hdr + m.hdr_window > m.now)
             break;
         resolve(f);
@@ -1751,6 +1808,7 @@ int icn_model_init(int num_spur, int num_trunk)
         m.mrx[p].dropped_fcount = -1;
         m.mrx[p].reset_at = PS_NEVER;
         m.mrx[p].frag_end = PS_NEVER;
+        m.rxt[p].frame = -1;
         m.sched[p].list_known = 1;
         tl_reset(&m.rx_lat[p], 0);
         tl_reset(&m.tx_lat[p], 0);
@@ -2181,6 +2239,35 @@ static int actual_events(int p, ps_t t1, ps_t t2, gate_ev *ev, int max)
     return n;
 }
 
+/*
+ * Latest lag of an event at simulation time te. The engine takes in one event per core cycle,
+ * so an event less than a core cycle after the one before it (an entry shorter than a step of
+ * the time bus) may take effect one cycle late.
+ */
+static ps_t ev_lag(int p, ps_t te)
+{
+    gate_ev ev[4];
+
+    if (te == PS_NEVER || !m.sched[p].nrun)
+        return GATE_LAG_HI;
+    return actual_events(p, te - CORE_PS, te - 1, ev, 4) ? GATE_LAG_HI + CORE_PS : GATE_LAG_HI;
+}
+
+/* Lag at which the state the DUT may still show at t is read: one cycle more after a crowded event */
+static ps_t state_lag(int p, ps_t t)
+{
+    gate_ev ev[8];
+    int n, i;
+
+    if (!m.sched[p].nrun)
+        return GATE_LAG_HI;
+    n = actual_events(p, t - GATE_LAG_HI - CORE_PS, t - GATE_LAG_HI, ev, 8);
+    for (i = 0; i < n; i++)
+        if (ev_lag(p, ev[i].t) > GATE_LAG_HI)
+            return GATE_LAG_HI + CORE_PS;
+    return GATE_LAG_HI;
+}
+
 /* Hold length in byte times: a 123-byte fragment with its overhead, and the allowance */
 static int hold_lead(int p, ps_t t)
 {
@@ -2197,9 +2284,9 @@ static int sched_loose(int p)
 
 /*
  * Hold as the engine drives it at t, without the lag: the last hold or release since the
- * list started, or the early rise ahead of a SetAndHoldMAC entry among the next four events.
- * Returns 0 released, 1 asserted, 2 either (the entry is among E2 to E4, where the two
- * readings of the rule differ).
+ * list started, or the early rise ahead of a SetAndHoldMAC entry among the next four events,
+ * which a release or a swap before that entry does not stop. Returns 0 released, 1 asserted,
+ * 2 either.
  */
 static int hold_now(int p, ps_t t)
 {
@@ -2226,12 +2313,9 @@ static int hold_now(int p, ps_t t)
         return 1;
     lead = hold_lead(p, t) * byte_ns(p);
     n = next_events(p, t, ev, 4);
-    for (i = 0; i < n; i++) {
-        if (ev[i].op == OP_RELEASE || (ev[i].swap && ev[i].op != OP_HOLD))
-            break;
+    for (i = 0; i < n; i++)
         if (ev[i].op == OP_HOLD && ev[i].x - lead <= x)
-            return i == 0 ? 1 : 2;
-    }
+            return 1;
     return 0;
 }
 
@@ -2245,7 +2329,7 @@ static int mm_hold_at(int p, ps_t t)
     if (sched_loose(p))
         return 2;
     a = hold_now(p, t - GATE_LAG_LO);
-    b = hold_now(p, t - GATE_LAG_HI);
+    b = hold_now(p, t - state_lag(p, t));
     return a == b ? a : 2;
 }
 
@@ -2340,9 +2424,9 @@ static int change_intake(int p, ps_t t1, ps_t t2);
 static int gate_open(int p, int cls, ps_t t)
 {
     int a, b, c, e, op;
-    ps_t late = t - GATE_LAG_HI - 8 * CORE_PS;
-    const gate_run *ra = run_at(p, t - GATE_LAG_LO), *rb = run_at(p, t - GATE_LAG_HI);
-    long double xa = ptp_at(t - GATE_LAG_LO, NULL), xb = ptp_at(t - GATE_LAG_HI, NULL);
+    ps_t late = t - GATE_LAG_HI - 8 * CORE_PS, lag = state_lag(p, t);
+    const gate_run *ra = run_at(p, t - GATE_LAG_LO), *rb = run_at(p, t - lag);
+    long double xa = ptp_at(t - GATE_LAG_LO, NULL), xb = ptp_at(t - lag, NULL);
 
     if (ra && !ra->all_open && xa < 0)
         return 2;
@@ -2401,7 +2485,7 @@ static int may_start(int p, int cls, int len, int path, ps_t t1, ps_t t2)
     if (n == MAX_EVENTS)
         return 1;
     for (i = 0; i < n; i++) {
-        ps_t t = ev[i].t + GATE_LAG_HI;
+        ps_t t = ev[i].t + ev_lag(p, ev[i].t);
         if (t > t2)
             t = t2;
         if (t >= t1 && fits_at(p, cls, len, path, t))
@@ -2428,7 +2512,7 @@ static ps_t eligible_from(int p, int cls, int len, int path, ps_t t)
     if (sched_loose(p))
         return PS_NEVER;
     for (i = -1, n = 0; i < n; i++) {
-        cand = i < 0 ? t : ev[i].t + GATE_LAG_HI;
+        cand = i < 0 ? t : ev[i].t + ev_lag(p, ev[i].t);
         if (i < 0 && m.sched[p].nrun)
             n = actual_events(p, t, t + 2000 * PS_MS, ev, 64);
         if (cand == PS_NEVER || cand < t)
@@ -2500,7 +2584,7 @@ static int surely_offered(int p, int cls, int len, int path, ps_t t1, ps_t t2)
     if (n == MAX_EVENTS)
         return 0;
     for (i = 0; i < n; i++) {
-        ps_t a = ev[i].t + GATE_LAG_LO, b = ev[i].t + GATE_LAG_HI;
+        ps_t a = ev[i].t + GATE_LAG_LO, b = ev[i].t + ev_lag(p, ev[i].t);
         if (a >= t1 && a <= t2 && fits_at(p, cls, len, path, a) != 1)
             return 0;
         if (b >= t1 && b <= t2 && fits_at(p, cls, len, path, b) != 1)
@@ -2528,9 +2612,10 @@ static int overrun_in(int p, int cls, ps_t t1, ps_t t2)
     for (i = 0; i < n; i++) {
         int open = (ev[i].gates >> cls) & 1;
         if (prev && !open) {
-            if (ev[i].t + GATE_LAG_LO > t1 && ev[i].t + GATE_LAG_HI <= t2)
+            ps_t hi = ev[i].t + ev_lag(p, ev[i].t);
+            if (ev[i].t + GATE_LAG_LO > t1 && hi <= t2)
                 sure = 1;
-            else if (ev[i].t + GATE_LAG_HI > t1 && ev[i].t + GATE_LAG_LO <= t2)
+            else if (hi > t1 && ev[i].t + GATE_LAG_LO <= t2)
                 maybe = 1;
         }
         prev = open;
@@ -2668,6 +2753,8 @@ static int credit_at(int p, int cls, ps_t t, long double *lo, long double *hi)
             if (ev[i].t != PS_NEVER) {
                 ADD_PT(ev[i].t + GATE_LAG_LO);
                 ADD_PT(ev[i].t + GATE_LAG_HI);
+                if (ev_lag(p, ev[i].t) > GATE_LAG_HI)
+                    ADD_PT(ev[i].t + GATE_LAG_HI + CORE_PS);
             }
     }
 #undef ADD_PT
@@ -5164,7 +5251,7 @@ static void frer_finish(void)
 
     if (m.frer_final)
         return;
-    resolve_due(1);
+    resolve_due(2);
     frer_run(1);
     m.frer_final = 1;
     for (k = 0; k < m.nfrer_list; k++) {
@@ -5534,7 +5621,8 @@ static unsigned sched_read(int p, int off, ps_t t, unsigned value, unsigned *mas
     switch (off) {
     case GR_STATUS: {
         int pend = sched_pending(p, t), e1, e2, g1, g2, h;
-        const gate_run *r1 = run_at(p, t - GATE_LAG_LO), *r2 = run_at(p, t - GATE_LAG_HI);
+        ps_t lag = state_lag(p, t);
+        const gate_run *r1 = run_at(p, t - GATE_LAG_LO), *r2 = run_at(p, t - lag);
         *mask = 0;
         if (sched_loose(p))
             return 0;
@@ -5554,7 +5642,7 @@ static unsigned sched_read(int p, int off, ps_t t, unsigned value, unsigned *mas
         {
             int op;
             g1 = run_gates(r1, ptp_at(t - GATE_LAG_LO, NULL), &e1, &op);
-            g2 = run_gates(r2, ptp_at(t - GATE_LAG_HI, NULL), &e2, &op);
+            g2 = run_gates(r2, ptp_at(t - lag, NULL), &e2, &op);
         }
         if (g1 == g2) {
             *mask |= 0xff00;
@@ -5593,7 +5681,7 @@ static unsigned sched_read(int p, int off, ps_t t, unsigned value, unsigned *mas
         *mask = 0;
 
         /* A frame within its header window has no copies yet, and its queue would look empty */
-        resolve_due(1);
+        resolve_due(2);
         if (credit_at(p, c, t, &lo, &hi))
             lo -= credit_unseen(p, c, t);
         if (lo < -(long double)tl_at(&s->cbs_lo[c], t) - 1.0L)
@@ -6092,8 +6180,10 @@ int icn_model_reg_write(int addr, int data, int strb, int pslverr, long long t_p
         switch (off & 0x3f) {
         case 0x00:
             tl_set(&m.port_ctrl[p], t_ps, v & 3);
-            if (!(v & 2))
+            if (!(v & 2)) {
                 m.ever_down[p] = 1;
+                down_after_resolve(p, t_ps);
+            }
             if (p < HOST)
                 mm_link(p, t_ps);
             break;
@@ -6502,6 +6592,7 @@ static int rx_frame(int port, const unsigned char *data, int len, int line_flags
                     ps_t t_end_ps, ps_t t_hdr, ps_t t_point, int enable, int jabber)
 {
     frame_t *f;
+    rx_tail *tail;
     int reason = RSN_OK;
 
     f = frame_new();
@@ -6515,6 +6606,10 @@ static int rx_frame(int port, const unsigned char *data, int len, int line_flags
     f->t_end = t_end_ps;
     f->t_hdr = t_hdr;
     f->t_point = t_point;
+    f->t_settle = t_end_ps + 7 * rx_clock(port) / 2;
+    tail = &m.rxt[port];
+    memset(tail, 0, sizeof(*tail));
+    tail->frame = -1;
 
     if (enable == 0) {
         cnt_add(port, DROP_BASE + RSN_RX_DISABLED, 1, 1);
@@ -6539,6 +6634,9 @@ static int rx_frame(int port, const unsigned char *data, int len, int line_flags
         reason = RSN_RUNT;
     else if (!fcs_good(data, len))
         reason = RSN_FCS;
+
+    tail->frame = reason == RSN_RX_RESET ? -1 : f->id;
+    tail->enable = enable;
 
     if (reason) {
         f->line_reason = reason;
@@ -6571,9 +6669,22 @@ static int rx_frame(int port, const unsigned char *data, int len, int line_flags
             int full_lo, full_hi;
             if (!((((hc[i].vlan & m.present) >> port) & 1) && ((hc[i].vlan >> 30) & 1)))
                 continue;
+            if (!tail->learns++) {
+                tail->mac = mac_at(data + 6);
+                tail->vid = hc[i].base.vid;
+                tail->bucket = fdb_hash(tail->mac, tail->vid);
+                tail->before = m.fdb[tail->bucket];
+                tail->pushed = m.hist[tail->bucket].pushes;
+            }
             fdb_learn(mac_at(data + 6), hc[i].base.vid, port, t_end_ps,
                       nok < nhc || !same_vid || enable == 2 || f->maybe_nobuf, &full_lo, &full_hi);
             cnt_add(port, MIB_LEARN_FULL, full_lo, full_hi);
+            if (tail->learns == 1) {
+                tail->snaps = m.hist[tail->bucket].pushes;
+                tail->pushed = tail->snaps - tail->pushed;
+                tail->full_lo = full_lo;
+                tail->full_hi = full_hi;
+            }
             if (same_vid && nok == nhc)
                 break;
         }
@@ -6581,6 +6692,116 @@ static int rx_frame(int port, const unsigned char *data, int len, int line_flags
 
     note("frame %d port %d len %d accepted, header at %lld ps", f->id, port, len, f->t_hdr);
     return f->id;
+}
+
+/*
+ * Take back the learn of a frame that a receive reset discards. This works only while the
+ * learn's snapshot is still the last of its bucket, so the learn is otherwise left standing.
+ */
+static int unlearn(rx_tail *tail)
+{
+    fdb_history *h = &m.hist[tail->bucket];
+
+    if (!tail->learns)
+        return 1;
+    if (tail->learns > 1 || h->pushes != tail->snaps)
+        return 0;
+    if (tail->pushed && h->n > 0)
+        h->n--;
+    h->pushes -= tail->pushed;
+    m.fdb[tail->bucket] = tail->before;
+    return 1;
+}
+
+/*
+ * A receive reset on a port whose last frame ended shortly before it. The end crosses the
+ * receive FIFO on the second receive clock edge after rx_dv falls, one clock after t_end, so a
+ * reset before that discards the frame as RX_RESET. From four clocks after the fall the frame
+ * stands, and in between either may happen.
+ */
+static void rx_reset_tail(int port, ps_t t)
+{
+    rx_tail *tail = &m.rxt[port];
+    frame_t *f;
+    ps_t clock = rx_clock(port), after;
+    int sure, e, i, lo, hi, sure_rx;
+
+    if (tail->frame < 0)
+        return;
+    f = &m.frames[tail->frame];
+    tail->frame = -1;
+    after = t - f->t_end;
+    if (after < 0 || after >= 7 * clock / 2)
+        return;
+    sure = after < clock;
+    sure_rx = tail->enable == 1;
+    note("frame %d port %d: receive reset %lld ps after its end, %s", f->id, port, after,
+         sure ? "discarded" : "discarded or received");
+
+    if (tail->mm) {
+        cnt_add(port, MIB_MM_ASS_OK, -tail->ok_lo, sure ? -tail->ok_hi : 0);
+        cnt_add(port, MIB_MM_ASS_ERROR, sure && tail->mm_sure, 1);
+    }
+
+    /* Dropped at its end for a line reason: the reset takes precedence */
+    if (f->line_reason) {
+        cnt_add(port, DROP_BASE + f->line_reason, -sure_rx, sure ? -1 : 0);
+        cnt_add(port, DROP_BASE + RSN_RX_RESET, sure && sure_rx, 1);
+        if (sure)
+            f->line_reason = RSN_RX_RESET;
+        return;
+    }
+
+    cnt_add(port, MIB_RX_FRAMES, -sure_rx, sure ? -1 : 0);
+    cnt_add(port, SLOT_RX_OCTETS, sure_rx ? -f->len : 0, sure ? -f->len : 0);
+    cnt_add(port, MIB_LEARN_FULL, -tail->full_lo, sure ? -tail->full_hi : 0);
+    if (!unlearn(tail))
+        note("frame %d port %d: its learn is left in the FDB, a later learn hides it", f->id, port);
+    else if (!sure && tail->learns) {
+        fdb_learn(tail->mac, tail->vid, port, f->t_end, 1, &lo, &hi);
+        cnt_add(port, MIB_LEARN_FULL, lo, hi);
+    }
+
+    if (!f->resolved) {
+        if (sure) {
+            f->line_reason = RSN_RX_RESET;
+            f->resolved = 1;
+            cnt_add(port, DROP_BASE + RSN_RX_RESET, sure_rx, 1);
+            if (tail->enable == 2)
+                cnt_add(port, DROP_BASE + RSN_RX_DISABLED, 0, 1);
+        } else {
+            f->maybe_reset = 1;
+        }
+        return;
+    }
+
+    /*
+     * Resolved early for a copy on another port. Its copies are taken back or made optional and
+     * its ingress counts widened; stream filter and FRER state keep the frame.
+     */
+    for (i = 1; i < RSN_COUNT; i++) {
+        int any = 0, every = !f->maybe_nobuf, j;
+        for (j = 0; j < f->nout; j++) {
+            any |= f->out[j].reason == i;
+            every &= f->out[j].reason == i;
+        }
+        if (any)
+            cnt_add(port, DROP_BASE + i, -every, sure ? -1 : 0);
+    }
+    cnt_add(port, DROP_BASE + RSN_RX_RESET, sure && sure_rx, 1);
+    for (e = 0; e < NPORT; e++) {
+        copy_t *c;
+        if (f->copies[e] < 0)
+            continue;
+        c = &m.copies[f->copies[e]];
+        if (c->state == CP_DELIVERED && sure)
+            fail("port %d: frame %d was sent on port %d, but a receive reset %lld ps after its "
+                 "end discards it", port, f->id, e, after);
+        if (c->state == CP_PENDING) {
+            c->required = 0;
+            c->voided = sure;
+        }
+    }
 }
 
 int icn_model_port_event(int port, int event, long long t_ps)
@@ -6594,6 +6815,7 @@ int icn_model_port_event(int port, int event, long long t_ps)
     case ICN_EV_TX_RESET_ON:
         tl_set(&m.tx_reset[port], t_ps, 1);
         m.ever_down[port] = 1;
+        down_after_resolve(port, t_ps);
         mm_link(port, t_ps);
         break;
     case ICN_EV_TX_RESET_OFF:
@@ -6604,6 +6826,7 @@ int icn_model_port_event(int port, int event, long long t_ps)
         /* The watchdog may or may not fire, so the port counts as maybe down until re-enabled */
         tl_set(&m.tx_cut[port], t_ps, 2);
         m.ever_down[port] = 1;
+        down_after_resolve(port, t_ps);
         m.clk_stops[port]++;
         cnt_add(port, MIB_TX_CUTOFF, 0, 1);
         mm_link(port, t_ps);
@@ -6611,6 +6834,7 @@ int icn_model_port_event(int port, int event, long long t_ps)
     case ICN_EV_TX_CLK_START:
         break;
     case ICN_EV_RX_RESET_ON:
+        rx_reset_tail(port, t_ps);
         mm_rx_settle_reset(port, 0);
         if (m.mrx[port].open)
             m.mrx[port].reset_at = t_ps;
@@ -6938,6 +7162,7 @@ static void byte_limit_cut(int port, ps_t t_start)
     tl_set(&m.tx_cut[port], t_cut, 1);
     cnt_add(port, MIB_TX_CUTOFF, 1, 1);
     m.ever_down[port] = 1;
+    down_after_resolve(port, t_cut);
     mm_link(port, t_cut);
     note("port %d: TX_MAX_BYTES cut-off at %lld ps", port, t_cut);
 }
@@ -6947,6 +7172,18 @@ static void byte_limit_cut(int port, ps_t t_start)
  * its first and last mPacket and path tells the eMAC from the pMAC. The copy it matched is left
  * in m.matched.
  */
+static int copy_waiting(int port, const unsigned char *data, int len, int prefix)
+{
+    int q;
+
+    for (q = m.qhead[port]; q < m.qlen[port]; q++) {
+        const copy_t *c = &m.copies[m.queue[port][q]];
+        if (c->state == CP_PENDING && variant_match(c, data, len, prefix) >= 0)
+            return 1;
+    }
+    return 0;
+}
+
 static int match_tx(int port, const unsigned char *data, int len, int line_flags, ps_t t_start,
                     ps_t t_end, int path, int timed, int ingress)
 {
@@ -6955,7 +7192,10 @@ static int match_tx(int port, const unsigned char *data, int len, int line_flags
     frame_t *f;
     char why[256];
 
+    /* A copy on the wire means its frame's end has crossed, so a reset can no longer drop it */
     resolve_due(1);
+    if (m.first_unresolved < m.nframes && !copy_waiting(port, data, len, line_flags & ICN_LF_TX_ER))
+        resolve_due(2);
     m.matched = -1;
 
     if (line_flags & ICN_LF_TX_ER) {
@@ -6997,6 +7237,11 @@ static int match_tx(int port, const unsigned char *data, int len, int line_flags
                 continue;
             if (c->state == CP_DELIVERED) {
                 fail("tx port %d at %lld ps: copy of frame %d sent twice", port, t_start, c->frame);
+                return ICN_ERR;
+            }
+            if (c->voided) {
+                fail("tx port %d at %lld ps: copy of frame %d sent, but a receive reset before "
+                     "its end crossed the receive FIFO discards the frame", port, t_start, c->frame);
                 return ICN_ERR;
             }
             if (c->refused) {
@@ -7717,7 +7962,7 @@ int icn_model_rx_mpacket(int port, int smd, const unsigned char *data, int len, 
     mm_rx *x;
     ps_t bt;
     int pre = (line_flags & ICN_LF_PRE_MASK) >> ICN_LF_PRE_SHIFT;
-    int en, jabber, reason = RSN_OK, fc, frag, enable, maybe, cont, off, n;
+    int en, jabber, reason = RSN_OK, fc, frag, enable, maybe, cont, off, n, ok_lo, ok_hi;
     const unsigned char *body;
 
     smd &= 0xff;
@@ -7858,14 +8103,22 @@ int icn_model_rx_mpacket(int port, int smd, const unsigned char *data, int len, 
         memcpy(x->buf + x->len, body, n);
     x->len += n;
     x->open = 0;
+    ok_lo = ok_hi = 0;
     if (x->mpackets >= 2 && x->len <= (int)sizeof(x->buf) && fcs_good(x->buf, x->len)) {
         int legal = x->len >= FRAME_MIN && x->len <= FRAME_MAX;
-        cnt_add(port, MIB_MM_ASS_OK, !x->maybe && x->enable == 1 && legal, 1);
+        ok_lo = !x->maybe && x->enable == 1 && legal;
+        ok_hi = 1;
+        cnt_add(port, MIB_MM_ASS_OK, ok_lo, ok_hi);
     }
-    return rx_frame(port, x->buf, x->len <= (int)sizeof(x->buf) ? x->len : (int)sizeof(x->buf),
-                    line_flags & ICN_LF_PRE_MASK, x->t_start, t_end_ps,
-                    x->len >= FRAME_MIN ? x->t_hdr : t_end_ps, x->t_point,
-                    x->maybe ? 2 : x->enable, 0);
+    n = rx_frame(port, x->buf, x->len <= (int)sizeof(x->buf) ? x->len : (int)sizeof(x->buf),
+                 line_flags & ICN_LF_PRE_MASK, x->t_start, t_end_ps,
+                 x->len >= FRAME_MIN ? x->t_hdr : t_end_ps, x->t_point,
+                 x->maybe ? 2 : x->enable, 0);
+    m.rxt[port].mm = 1;
+    m.rxt[port].mm_sure = !x->maybe && x->enable == 1;
+    m.rxt[port].ok_lo = ok_lo;
+    m.rxt[port].ok_hi = ok_hi;
+    return n;
 }
 
 /* ------------------------------------------------------------------------------------------ */
@@ -7942,8 +8195,9 @@ static range hold_rises(int p, ps_t t)
 {
     range r = { 0, 0 };
     gate_ev *ev;
-    int n, i, state = 0, ever = 0;
-    ps_t lead, t_release = PS_NEVER;
+    int n, i, k, state = 0, ever = 0, maybe = 0;
+    ps_t lead;
+    long double lead_ns = hold_lead(p, t) * byte_ns(p), step = ptp_rate() * CORE_PS, gap;
 
     if (p >= HOST || !m.sched[p].nrun)
         return r;
@@ -7952,10 +8206,19 @@ static range hold_rises(int p, ps_t t)
     n = actual_events(p, PS_NEVER + 1, t + lead, ev, 65536);
     for (i = 0; i < n; i++) {
         int rise = 0;
-        if ((ev[i].swap && ev[i].op != OP_HOLD) || ev[i].op == OP_RELEASE) {
-            if (state)
-                t_release = ev[i].t;
-            state = 0;
+
+        /*
+         * A release whose next SetAndHoldMAC entry is among the four events after it and
+         * within the hold lead keeps hold asserted. Just past the lead, the fall and the early
+         * rise may meet in one core cycle.
+         */
+        if (state && ((ev[i].swap && ev[i].op != OP_HOLD) || ev[i].op == OP_RELEASE)) {
+            for (k = i + 1; k < n && k <= i + 4 && ev[k].op != OP_HOLD && ev[k].x > 0; k++)
+                ;
+            gap = k < n && k <= i + 4 && ev[k].op == OP_HOLD ? ev[k].x - ev[i].x : NEVER_NS;
+            if (gap > lead_ns)
+                state = 0;
+            maybe = gap > lead_ns && gap < lead_ns + step;
         }
         if (ev[i].op == OP_HOLD) {
             rise = !state;
@@ -7964,8 +8227,9 @@ static range hold_rises(int p, ps_t t)
         if (!rise || ev[i].t == PS_NEVER)
             continue;
         r.hi += ev[i].t - lead <= t;
-        if (t_release == PS_NEVER || ev[i].t - lead > t_release + GATE_LAG_HI)
+        if (!maybe)
             r.lo += ev[i].t + GATE_LAG_HI <= t;
+        maybe = 0;
     }
     free(ev);
     for (i = 0; i < m.mm_ctrl[p].n; i++)
@@ -8022,7 +8286,7 @@ int icn_model_counter(int port, int counter, long long dut_value)
     range r;
     long long v = dut_value & 0xffffffffLL;
 
-    resolve_due(1);
+    resolve_due(2);
     frer_finish();
     if (port < 0 || port >= NPORT || counter < 0 || counter >= MIB_WORDS) {
         fail("counter: bad call, port %d, counter %d", port, counter);
@@ -8060,7 +8324,7 @@ int icn_model_pending(int port)
 {
     int p, q, n = 0;
 
-    resolve_due(1);
+    resolve_due(2);
     for (p = 0; p < NPORT; p++) {
         if (port >= 0 && p != port)
             continue;
@@ -8080,7 +8344,7 @@ int icn_model_peek(int port, unsigned char *buf, int maxlen)
 
     if (port < 0 || port >= NPORT)
         return 0;
-    resolve_due(1);
+    resolve_due(2);
     for (q = m.qhead[port]; q < m.qlen[port]; q++) {
         int ci = m.queue[port][q];
         const copy_t *c = &m.copies[ci];
@@ -8168,7 +8432,7 @@ static void reconcile(void)
     for (e = 0; e < NPORT; e++) {
         for (q = 0; q < m.qlen[e]; q++) {
             const copy_t *c = &m.copies[m.queue[e][q]];
-            if (c->state == CP_DELIVERED || c->refused || c->frer_drop)
+            if (c->state == CP_DELIVERED || c->refused || c->voided || c->frer_drop)
                 continue;
             if (c->state == CP_ABANDONED)
                 abandoned[e]++;
@@ -8355,7 +8619,7 @@ int icn_model_report(const char *expect_path)
 {
     int p, q, pend = 0;
 
-    resolve_due(1);
+    resolve_due(2);
     frer_finish();
     for (p = 0; p < HOST; p++) {
         if (!is_present(p))
