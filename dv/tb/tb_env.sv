@@ -81,6 +81,7 @@ package tb_env_pkg;
         "reset_port":  test_reset_port();
         "reset_core":  test_reset_core();
         "reset_tx_release": test_reset_tx_release();
+        "reset_rx_end": test_reset_rx_end();
         "desc_flood":  test_desc_flood();
         "cell_drain":  test_cell_drain();
         "short_frame": test_short_frame();

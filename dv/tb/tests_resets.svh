@@ -426,3 +426,96 @@
     while (release_streams > 0) #1000;
     drain(3000.0, 100.0);
   endtask
+
+  // Receive resets just after the end of an ordinary frame
+
+  localparam logic [47:0] RX_END_DA = 48'h0200_5E10_0D0E;
+
+  // Where the reset falls after rx_dv drops, in receive clocks: before the end is written into
+  // the FIFO, between that edge and four clocks, and past four clocks
+  localparam int RESET_BEFORE_WRITE = 0;
+  localparam int RESET_EITHER = 1;
+  localparam int RESET_PAST_END = 2;
+
+  function real rx_clock_ns(int port);
+    return port < NUM_SPUR ? 400.0 : 8.0;
+  endfunction
+
+  // One frame with the reset placed after its end. Returns the frame for later checks.
+  task rx_end_case(int port, int length, int place, int index, output line_item item);
+    real clock = rx_clock_ns(port);
+    real delay;
+    item = item_of(make_frame(RX_END_DA, mac_of(port, index), length, -1, 0, 0, 16'h88B5, gen));
+    if (place != RESET_BEFORE_WRITE) tb_model::expect_frame(13, item.data);
+    send_item(port, item);
+    wait_rx_start(port);
+    while (rx_dv_of(port)) #(port < NUM_SPUR ? 20.0 : 0.5);
+
+    // rx_dv falls on a falling edge. The first rising edge samples it low half a clock later,
+    // and the second writes the end into the FIFO.
+    case (place)
+      RESET_BEFORE_WRITE: delay = clock;
+      RESET_EITHER: delay = 2.5 * clock;
+      default: delay = 4.0 * clock + (port < NUM_SPUR ? 200.0 : 4.0);
+    endcase
+    #(delay);
+    line_reset_pulse(port, 0, port < NUM_SPUR ? 1000.0 : 40.0);
+    wait_item(item);
+    #(port < NUM_SPUR ? 20000.0 : 2000.0);
+
+    // The frame between may be dropped
+    if (place == RESET_EITHER) begin
+      int at = -1;
+      foreach (tb_model::expected[13][i]) if (at < 0 && tb_model::expected[13][i] == item.data) at = i;
+      if (at >= 0) tb_model::expected[13].delete(at);
+    end
+  endtask
+
+  // A frame from trunk 13 to the SA of a discarded frame is flooded, because the discarded
+  // frame never taught the FDB its SA
+  task flood_to(int port, line_item dropped);
+    logic [47:0] sa;
+    octets_t f;
+    for (int i = 0; i < 6; i++) sa[47 - 8 * i -: 8] = dropped.data[6 + i];
+    f = make_frame(sa, mac_of(13, 40 + port), 64, -1, 0, 0, 16'h88B5, gen);
+    for (int p = 0; p < NUM_SPUR + NUM_TRUNK - 1; p++) tb_model::expect_frame(p, f);
+    send(13, f);
+    wait_expected(port, 200.0);
+  endtask
+
+  task test_reset_rx_end();
+    int ports[2] = '{2, 12};
+    logic [31:0] rx_before, reset_before, rx_after, reset_after;
+    line_item item;
+
+    power_on();
+    fdb_static(RX_END_DA, 1, 15'h2000);
+    tb_model::strict[13] = 1;
+
+    foreach (ports[k]) begin
+      int port = ports[k];
+      int index = 10 * k;
+      bit spur = port < NUM_SPUR;
+
+      read_counter(port, ICN_MIB_RX_FRAMES, rx_before);
+      read_counter(port, ICN_MIB_DROP_BASE + ICN_RSN_RX_RESET, reset_before);
+
+      rx_end_case(port, 64, RESET_BEFORE_WRITE, index, item);
+      flood_to(port, item);
+      rx_end_case(port, spur ? 90 : 600, RESET_BEFORE_WRITE, index + 1, item);
+      rx_end_case(port, 64, RESET_PAST_END, index + 2, item);
+      rx_end_case(port, spur ? 90 : 600, RESET_PAST_END, index + 3, item);
+      wait_expected(13, 500.0);
+      rx_end_case(port, 64, RESET_EITHER, index + 4, item);
+
+      read_counter(port, ICN_MIB_RX_FRAMES, rx_after);
+      read_counter(port, ICN_MIB_DROP_BASE + ICN_RSN_RX_RESET, reset_after);
+      note($sformatf("port %0d: RX_FRAMES +%0d, RX_RESET +%0d over two resets before the FIFO write, two past the end and one between",
+                     port, rx_after - rx_before, reset_after - reset_before));
+      if (rx_after - rx_before < 2 || rx_after - rx_before > 3 || reset_after - reset_before < 2 ||
+          reset_after - reset_before > 3 || rx_after - rx_before + reset_after - reset_before != 5)
+        fail($sformatf("port %0d: RX_FRAMES +%0d and RX_RESET +%0d, expected 2 and 2 plus the frame between",
+                       port, rx_after - rx_before, reset_after - reset_before));
+    end
+    drain(3000.0, 100.0);
+  endtask
