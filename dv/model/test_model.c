@@ -2962,6 +2962,140 @@ static void test_qci_gate_list(void)
     CHECK(icn_model_report("") == 1, "only the planted frame");
 }
 
+/*
+ * Receive reset after the end of an ordinary frame on spur 0 and trunk 12, with VID 1 on the
+ * port, spur 1 and trunk 13. The end reaches the FIFO one receive clock after the report at
+ * t_end (400 ns on a spur, 8 ns on a trunk), and from 3.5 clocks on the frame stands.
+ */
+static void test_rx_reset_end(void)
+{
+    unsigned char f[200], g[64];
+    int variant, k, ports[2] = { 0, 12 }, lens[2] = { 64, 200 };
+    long long t, offset;
+
+    for (k = 0; k < 2; k++)
+        for (variant = 0; variant < 8; variant++) {
+            int p = ports[k], len = lens[variant & 1], place = variant >> 1;
+            long long clock = p < 12 ? 400000 : 8000;
+
+            start(12, 2);
+            vlan(1, (1 << p) | (1 << 1) | (1 << 13), 0x7fff, 1);
+            frame(f, MAC_B, MAC_A, len, 120 + variant);
+            t = rx(p, f, len, 0);
+            offset = place == 0 ? clock / 2 : place == 1 ? 5 * clock / 2 : place == 2 ? 7 * clock / 2 : 0;
+            if (place == 3) {
+                /* Reset inside the next frame's preamble gap, long after the end */
+                offset = 20 * clock;
+            }
+            icn_model_port_event(p, ICN_EV_RX_RESET_ON, t + offset);
+            icn_model_port_event(p, ICN_EV_RX_RESET_OFF, t + offset + 20 * clock);
+            now = t + offset + 100 * US;
+            switch (place) {
+            case 0:
+                CHECK(icn_model_pending(-1) == 0, "discarded before its end crossed");
+                CHECK(icn_model_counter(p, RX_FRAMES, 0) == 0, "not received");
+                CHECK(icn_model_counter(p, DROP(RX_RESET), 1) == 0, "counted as RX_RESET");
+                CHECK(icn_model_counter(p, RX_OCTETS, 0) == 0, "no octets");
+
+                /* Its SA was never learned, so a frame to it is flooded */
+                frame(g, MAC_A, MAC_C, 64, 130);
+                t = rx(13, g, 64, 0);
+                now += 10 * US;
+                CHECK(icn_model_pending(1) == 1, "flooded to spur 1");
+                CHECK(out(1, g, 64, t) == 0, "flood on spur 1");
+                CHECK(out(p, g, 64, t) == 0, "flood on the reset port");
+                CHECK(icn_model_report("") == 0, "clean");
+                break;
+            case 1:
+                CHECK(icn_model_pending(-1) == 0, "either, so the copy is optional");
+                CHECK(icn_model_counter(p, RX_FRAMES, 0) == 0, "either, not received");
+                CHECK(icn_model_counter(p, RX_FRAMES, 1) == 0, "either, received");
+                CHECK(icn_model_counter(p, DROP(RX_RESET), 0) == 0, "either, no RX_RESET");
+                CHECK(icn_model_counter(p, DROP(RX_RESET), 1) == 0, "either, RX_RESET");
+                CHECK(out(13, f, len, t) == 0, "the copy may leave");
+                CHECK(out(1, f, len, t) == 0, "on both ports");
+                CHECK(icn_model_report("") == 0, "clean");
+                break;
+            case 2:
+            case 3:
+                CHECK(icn_model_pending(-1) == 2, "received, two copies");
+                CHECK(icn_model_counter(p, RX_FRAMES, 1) == 0, "received");
+                CHECK(icn_model_counter(p, DROP(RX_RESET), 0) == 0, "no RX_RESET");
+                frame(g, MAC_A, MAC_C, 64, 130);
+                rx(13, g, 64, 0);
+                now += 10 * US;
+                CHECK(icn_model_pending(1) == 1, "only the frame of before on spur 1");
+                CHECK(out(13, f, len, t) == 0, "copy on trunk 13");
+                CHECK(out(1, f, len, t) == 0, "copy on spur 1");
+                CHECK(icn_model_pending(-1) == 1, "the frame to the learned SA is pending");
+                break;
+            }
+        }
+
+    /* A copy sent although the reset came before the end crossed */
+    start(12, 2);
+    vlan(1, (1 << 12) | (1 << 13), 0x7fff, 1);
+    frame(f, MAC_B, MAC_A, 64, 140);
+    t = rx(12, f, 64, 0);
+    icn_model_port_event(12, ICN_EV_RX_RESET_ON, t + 4000);
+    CHECK(tx(13, f, 64, t + US) != 0, "discarded frame sent");
+
+    /* A copy on another port resolves the frame early, and a reset before its end crossed still drops it */
+    start(12, 2);
+    vlan(1, (1 << 0) | (1 << 12) | (1 << 13), 0x7fff, 1);
+    frame(f, MAC_B, MAC_A, 200, 142);
+    rx_at(0, f, 200, 30 * US);
+    frame(g, BCAST, MAC_C, 64, 141);
+    rx_at(13, g, 64, 30 * US + 50000);
+    CHECK(tx(12, g, 64, 30 * US + 100000) == 0, "copy of the trunk frame");
+    icn_model_port_event(0, ICN_EV_RX_RESET_ON, 30 * US + 200000);
+    now = 40 * US;
+    CHECK(out(0, g, 64, 30 * US) == 0, "other copy of the trunk frame");
+    CHECK(icn_model_pending(-1) == 0, "the spur frame has no copy left");
+    CHECK(icn_model_counter(0, RX_FRAMES, 0) == 0, "not received");
+    CHECK(icn_model_counter(0, DROP(RX_RESET), 1) == 0, "counted as RX_RESET");
+    CHECK(tx(13, f, 200, 50 * US) != 0, "its copy may not leave");
+}
+
+/*
+ * Trunk 13 transmit disabled, a frame for it from trunk 12, and a copy of a trunk 13 frame on
+ * trunk 12 that makes the model resolve the first frame 100 ns after its end. The enable
+ * 200 ns after the end falls in the frame's end window, so the frame may still be sent. A
+ * disable in that window makes a copy for an enabled port optional in the same way.
+ */
+static void test_down_window(void)
+{
+    unsigned char f[64], h[64];
+    int variant;
+    long long t = 30 * US;
+
+    for (variant = 0; variant < 2; variant++) {
+        start(12, 2);
+        vlan(1, (1 << 0) | (1 << 12) | (1 << 13), 0x7fff, 1);
+        if (variant == 0)
+            wr(PORT_CTRL(13), 1);
+        frame(h, BCAST, MAC_C, 64, 150);
+        rx_at(13, h, 64, t - 400000);
+        frame(f, MAC_B, MAC_A, 64, 151);
+        rx_at(12, f, 64, t);
+        CHECK(tx(12, h, 64, t + 100000) == 0, "trunk 13 frame on trunk 12");
+        wr(PORT_CTRL(13), variant == 0 ? 3 : 1);
+        if (variant == 0)
+            CHECK(tx(13, f, 64, t + 500000) == 0, "sent after the enable");
+        else
+            CHECK(icn_model_pending(13) == 0, "copy optional after the disable");
+        now = t + 10 * US;
+        CHECK(out(0, h, 64, t - 400000) == 0, "trunk 13 frame on spur 0");
+        CHECK(out(0, f, 64, t) == 0, "trunk 12 frame on spur 0");
+        CHECK(icn_model_counter(13, DROP(PORT_DOWN), variant) == 0, "dropped by the disable");
+        CHECK(icn_model_counter(13, DROP(ADMISSION), 0) == 0, "admission");
+        CHECK(icn_model_counter(13, DROP(NO_DESC), 0) == 0, "descriptors");
+        CHECK(icn_model_counter(13, TX_UNDERRUN, 0) == 0, "underrun");
+        CHECK(icn_model_counter(12, DROP(NO_BUFFER), 0) == 0, "buffer");
+        CHECK(icn_model_report("") == 0, "clean");
+    }
+}
+
 int main(void)
 {
     test_flood();
@@ -2995,6 +3129,8 @@ int main(void)
     test_mm_trunk_respond();
     test_mm_frag_size_change();
     test_mm_reassembly();
+    test_rx_reset_end();
+    test_down_window();
     test_max_sdu();
     test_gate_list();
     test_gate_hold();
