@@ -2253,7 +2253,10 @@ static ps_t ev_lag(int p, ps_t te)
     return actual_events(p, te - CORE_PS, te - 1, ev, 4) ? GATE_LAG_HI + CORE_PS : GATE_LAG_HI;
 }
 
-/* Lag at which the state the DUT may still show at t is read: one cycle more after a crowded event */
+/*
+ * Lag at which the oldest state the DUT may still show at t is read. A crowded event that
+ * may not have taken effect yet moves the reading to just before that event.
+ */
 static ps_t state_lag(int p, ps_t t)
 {
     gate_ev ev[8];
@@ -2264,7 +2267,7 @@ static ps_t state_lag(int p, ps_t t)
     n = actual_events(p, t - GATE_LAG_HI - CORE_PS, t - GATE_LAG_HI, ev, 8);
     for (i = 0; i < n; i++)
         if (ev_lag(p, ev[i].t) > GATE_LAG_HI)
-            return GATE_LAG_HI + CORE_PS;
+            return t - ev[i].t + 1;
     return GATE_LAG_HI;
 }
 

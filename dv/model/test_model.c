@@ -3096,6 +3096,82 @@ static void test_down_window(void)
     }
 }
 
+/*
+ * Hold on trunk 12 (lead 193 byte times, 1.544 us) with a release between two SetAndHoldMAC
+ * entries, in cycles of 100 us from 1 ms. A hold entry 1 us after the release is among the
+ * four events after it and within the lead, so hold stays up and MM_HOLD counts one rise. At
+ * 3 us it falls and rises again.
+ */
+static void test_hold_bridge(void)
+{
+    unsigned list[9] = { 1, 0x80, 50000, 2, 0xff, 0, 1, 0x80, 0 };
+    int variant;
+
+    for (variant = 0; variant < 4; variant++) {
+        unsigned gap = variant & 1 ? 3000 : 1000;
+        start(12, 2);
+        vlan(1, (1 << 12) | (1 << 13), 0x7fff, 1);
+        wr(PORT_MM_CTRL(12), 0x00030a03);
+        wr(PORT_PREEMPT(12), 0x01);
+        ptp_align();
+        list[5] = gap;
+        list[8] = 50000 - gap;
+        gate_list(12, list, 3, 100000, 1000000);
+        now = 1080 * US;
+        icn_model_reg_read(0x000c, 0, 0, now);
+        if (variant < 2) {
+            CHECK(icn_model_counter(12, MM_HOLD, gap == 1000 ? 1 : 2) == 0, "rises of hold");
+            CHECK(icn_model_report("") == 0, "clean");
+        } else {
+            CHECK(icn_model_counter(12, MM_HOLD, gap == 1000 ? 2 : 1) != 0, "wrong count of rises");
+        }
+    }
+
+    /* A hold entry two events ahead and within the lead raises hold already */
+    {
+        static const unsigned ahead[] = { 0, 0xff, 97000, 0, 0xff, 1000, 1, 0x80, 2000 };
+        for (variant = 0; variant < 2; variant++) {
+            start(12, 2);
+            vlan(1, (1 << 12) | (1 << 13), 0x7fff, 1);
+            wr(PORT_MM_CTRL(12), 0x00030a03);
+            wr(PORT_PREEMPT(12), 0x01);
+            ptp_align();
+            gate_list(12, ahead, 3, 100000, 1000000);
+            now = 1096800 * 1000LL;
+            CHECK(icn_model_reg_read(PORT_MM_STATUS(12), variant ? 0x0d : 0x1d, 0, now) == variant,
+                  variant ? "hold clear 1.2 us before its entry" : "hold asserted 1.2 us before its entry");
+        }
+    }
+}
+
+/*
+ * Trunk 12 runs classes 0 to 7 for 50 us, then 0 to 6, in cycles of 100 us from 1 ms. A new
+ * list of class 7 alone has its base 1 ns after the second entry of a cycle starts, so the
+ * swap follows that entry's start within one core cycle and may take effect a cycle late.
+ * With the base 500 ns later the swap is on time.
+ */
+static void test_gate_crowded(void)
+{
+    static const unsigned old_list[] = { 0, 0xff, 50000, 0, 0x7f, 50000 };
+    static const unsigned new_list[] = { 0, 0x80, 100000 };
+    int variant;
+
+    for (variant = 0; variant < 2; variant++) {
+        unsigned cut = variant ? 500 : 1;
+        long long t;
+        start(12, 2);
+        vlan(1, (1 << 12) | (1 << 13), 0x7fff, 1);
+        ptp_align();
+        gate_list(12, old_list, 2, 100000, 1000000);
+        now = 1010 * US;
+        gate_list(12, new_list, 1, 100000, 1050000 + cut);
+        t = (1050000LL + cut) * 1000 + 4 * 2500 + 5000 + 1250;
+        now = t;
+        CHECK(icn_model_reg_read(GATE(12, GATE_STATUS), 0x00017f02, 0, t) == variant,
+              variant ? "old gates shown after an ordinary swap" : "old gates shown one cycle late");
+    }
+}
+
 int main(void)
 {
     test_flood();
@@ -3131,6 +3207,8 @@ int main(void)
     test_mm_reassembly();
     test_rx_reset_end();
     test_down_window();
+    test_hold_bridge();
+    test_gate_crowded();
     test_max_sdu();
     test_gate_list();
     test_gate_hold();
