@@ -2250,7 +2250,7 @@ static ps_t ev_lag(int p, ps_t te)
 
     if (te == PS_NEVER || !m.sched[p].nrun)
         return GATE_LAG_HI;
-    return actual_events(p, te - CORE_PS, te - 1, ev, 4) ? GATE_LAG_HI + CORE_PS : GATE_LAG_HI;
+    return actual_events(p, te - CORE_PS, te - 2, ev, 4) ? GATE_LAG_HI + CORE_PS : GATE_LAG_HI;
 }
 
 /*
