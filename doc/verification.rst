@@ -945,21 +945,25 @@ missed, or a weakness of the design or of its checks. Failing tests listed in
 Failing or not yet run tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A run of ``.ci/run`` from a clean clone (seed 1) passed every unit and top-level test but the two
-below, both listed in ``dv/tests/known_issues.txt``. It stopped in ``make coverage`` on a cover
-point of the test plan that had no entry in the cover point map, which is now listed, and
-``make formal`` and ``make mutants`` were then run on the same tree and passed.
+A run of ``.ci/run`` from a clean clone (seed 1) passed every unit and top-level test but
+``top-reset_tx_release`` and ``top-cbs``. It stopped in ``make coverage`` on a cover point of
+the test plan that had no entry in the cover point map, which is now listed, and ``make formal``
+and ``make mutants`` were then run on the same tree and passed.
 
-* ``top-reset_tx_release`` meets the transmit reset rule of the interface specification
-  ("Resets"). Over 140 trials on trunk 13 a ``PORT_CTRL`` enable saves the frame up to 134.4 ns
-  after its last byte and drops it from 137.0 ns, and a reset release saves it up to 127.5 ns and
-  drops it from 130.0 ns, within the 10 ns the reset takes to end. The test fails because the
-  model held no copy of one 64-byte frame that the enable sweep saved at 518.9 us, so trunk 13's
-  frame and octet counters read one frame above the model. Which side is wrong is not yet known.
+The failure of ``top-reset_tx_release`` was the reference model's. A copy on trunk 12 made the
+model decide a 64-byte frame for trunk 13 shortly after its end, before the ``PORT_CTRL`` enable
+that came inside the frame's 2 us end window, and the model took the trunk as down for the whole
+window. The switch sent the frame, as the specification allows. With the model fixed the test
+passes alone (seed 1). Over 140 trials on trunk 13 a ``PORT_CTRL`` enable saves the frame up to
+134.4 ns after its last byte and drops it from 137.0 ns, and a reset release saves it up to
+127.5 ns and drops it from 130.0 ns, within the 10 ns the reset takes to end. The failing test
+left is listed in ``dv/tests/known_issues.txt``:
+
 * ``top-cbs`` (to its end at 4.1 ms) measured 100.081 and 250.359 Mb/s for the classes reserved
   100 and 250 Mb/s, within the 1 % of the test, and fails on disagreements with the model: starts
   without credit and ``CBS_CREDIT`` reads above the model's bound, the switch's credit always the
   higher. This is the shaper fault under "Scheduled traffic and shapers" below.
+
 Forwarding, buffers and streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1033,9 +1037,6 @@ Frame preemption
 * A link partner that floods a trunk with mPackets of a few bytes can raise reassembly events
   faster than the MIB takes them. A pending count then overflows and the event is lost. The bound
   checker flags it, and no test drives such a flood.
-* The reference model applies the receive reset rule of the interface specification ("Resets")
-  to preemptable fragments only. A receive reset just after the end of an express or ordinary
-  frame drops the frame in the switch, while the model takes it as received. No test resets there.
 
 Timing and synthesis
 ~~~~~~~~~~~~~~~~~~~~
@@ -1074,10 +1075,17 @@ Checkers and models
   scheduler checker. The two priority trees are checked against a lowest-hit reference and every
   recovered frame must fall in exactly one recovery case, but the history and ``RecovSeqNum``
   updates and the order of the Qci checks rely on the unit and top-level tests alone.
-* The reference model still checks two points loosely that the specification has since settled.
-  It accepts either count of ``MM_HOLD`` when a SetAndHoldMAC entry follows a release by less than
-  the hold lead, and it allows no extra delay for an event after an entry shorter than one step of
-  the time bus.
+* The reference model decides a frame's receive enable when the frame is reported at its end. A
+  ``PORT_CTRL`` write that clears the receive enable after that but within 2 us of the frame's 64th
+  byte can still drop the frame as ``RX_DISABLED`` in the switch, while the model takes it as
+  received. Only ``top-jabber`` disables receive, and not at such a moment. This was found by
+  reading the model.
+* A receive reset can discard a frame that the model had to resolve early, for a copy on another
+  port that needed the frames ahead of it. The model then takes back the frame's copies and its
+  ingress counts, but the frame keeps its effects on stream filters, meters and FRER, and the
+  ``PORT_DOWN``, ``ADMISSION`` or ``NO_DESC`` counts the model was sure of. Its learn is kept too
+  when a later learn has changed the same bucket. ``top-reset_rx_end`` keeps the other ports quiet,
+  so it never meets this case.
 * The Murphi models were not rerun after the RTL of the merge sublayer and FRER was written.
 * Metastability in the FIFO reset handshake is simulated only by a synchronizer model that
   resolves one edge late. The handshake has no Murphi model yet.
