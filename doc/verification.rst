@@ -109,36 +109,36 @@ compared with the range between the frames that surely came before the read and 
 have. The tests keep frames away from entry boundaries and meter thresholds where they want exact
 checks.
 
-The model is timing-aware where the specification leaves a window. A header lookup may happen
-up to 2 us after the frame's 64th byte, and a learn may take effect up to 2 us after the frame's
-end. Where a lookup falls inside the window of a learn or an aging pass, both outcomes are
-accepted. A receive reset asserted less than one receive clock after the edge that samples
-``rx_dv`` low discards the frame as ``RX_RESET``, one asserted four clocks or more after ``rx_dv``
-falls leaves it received, and one in between may do either. The model therefore makes a frame's
-copies only once a reset can no longer reach it, and a reset that comes earlier takes back the
-frame's counts and its learn. A copy seen on egress settles its frame as received at once. The
-model may also have to decide a frame before its 2 us end window has passed, when a copy on
-another port needs the frames ahead of it. A port that is down so far in that window can then
-still come up before the window ends, so the copy is optional, and a port that goes down later
-inside the window makes the copy optional too. A ``PORT_MM_CTRL`` write takes effect between mPackets, so the status it causes is
-accepted up to one maximum frame later. Verify waits are timed by the shared 1 ms tick, so each
-lasts from ``verifyTime`` to ``verifyTime`` plus 1 ms. Gate events take effect 1 to 4 core cycles
-after the time bus reaches them, and up to 8 cycles more while an accepted change is taken in. An
-event less than one core cycle after the event before it, which only an entry cut by a base time
-allows, may take effect one cycle later still. A
-base time between 1 and 2 us ahead may be accepted or refused, and the model then stops
-predicting that port's gates. A lower class going ahead of a waiting frame, and a preemptable
-mPacket that goes on whole while an express frame waits, are errors only where the waiting frame
-was surely offered: gate open and fitting around every event of the window, hold released,
-credit not negative and no change in its first 64 cycles. Hold rises a hold lead before a
-SetAndHoldMAC entry as soon as the entry is one of the next four events, even with a release or
-a swap before it. A release whose next SetAndHoldMAC entry is among the four events after it
-and within the hold lead keeps hold asserted, so ``MM_HOLD`` counts no rise. Only a gap that
-exceeds the lead by less than one step of the time bus may count either way. Queue occupancy is not modelled, so copies
-refused for congestion (``ADMISSION``, ``NO_DESC``, ``NO_BUFFER``) are accepted wherever the DUT
-counts them, as long as the totals reconcile. The model does not predict transmit watchdog
-timing, interrupt status other than ``VERIFY_FAIL``, ``TX_TS`` and ``FRER_LATENT``, the PTP clock (it follows samples of the
-time bus), queue depths or free counts. Those are checked by directed tests.
+The model is timing-aware where the specification leaves a window. A header lookup may happen up
+to 2 us after the frame's 64th byte, and a learn may take effect up to 2 us after the frame's end.
+Where a lookup falls inside the window of a learn or an aging pass, both outcomes are accepted. A
+receive reset asserted less than one receive clock after the edge that samples ``rx_dv`` low
+discards the frame as ``RX_RESET``, one asserted four clocks or more after ``rx_dv`` falls leaves
+it received, and one in between may do either. The model therefore makes a frame's copies only
+once a reset can no longer reach it, and a reset that comes earlier takes back the frame's counts
+and its learn. A copy seen on egress settles its frame as received at once. The model may also
+have to decide a frame before its 2 us end window has passed, when a copy on another port needs
+the frames ahead of it. A port that is down so far in that window can then still come up before
+the window ends, so the copy is optional, and a port that goes down later inside the window makes
+the copy optional too. A ``PORT_MM_CTRL`` write takes effect between mPackets, so the status it
+causes is accepted up to one maximum frame later. Verify waits are timed by the shared 1 ms tick,
+so each lasts from ``verifyTime`` to ``verifyTime`` plus 1 ms. Gate events take effect 1 to 4 core
+cycles after the time bus reaches them, and up to 8 cycles more while an accepted change is taken
+in. An event less than one core cycle after the event before it, which only an entry cut by a base
+time allows, may take effect one cycle later still. A base time between 1 and 2 us ahead may be
+accepted or refused, and the model then stops predicting that port's gates. A lower class going
+ahead of a waiting frame, and a preemptable mPacket that goes on whole while an express frame
+waits, are errors only where the waiting frame was surely offered: gate open and fitting around
+every event of the window, hold released, credit not negative and no change in its first 64
+cycles. Hold rises a hold lead before a SetAndHoldMAC entry as soon as the entry is one of the
+next four events, even with a release or a swap before it. A release whose next SetAndHoldMAC
+entry is among the four events after it and within the hold lead keeps hold asserted, so
+``MM_HOLD`` counts no rise. Only a gap that exceeds the lead by less than one step of the time bus
+may count either way. Queue occupancy is not modelled, so copies refused for congestion
+(``ADMISSION``, ``NO_DESC``, ``NO_BUFFER``) are accepted wherever the DUT counts them, as long as
+the totals reconcile. The model does not predict transmit watchdog timing, interrupt status other
+than ``VERIFY_FAIL``, ``TX_TS`` and ``FRER_LATENT``, the PTP clock (it follows samples of the time
+bus), queue depths or free counts. Those are checked by directed tests.
 
 ``make model-test`` runs the model's own test (``dv/model/test_model.c``) on cases whose expected
 values were worked out by hand from the specification.
