@@ -956,8 +956,17 @@ that came inside the frame's 2 us end window, and the model took the trunk as do
 window. The switch sent the frame, as the specification allows. With the model fixed the test
 passes alone (seed 1). Over 140 trials on trunk 13 a ``PORT_CTRL`` enable saves the frame up to
 134.4 ns after its last byte and drops it from 137.0 ns, and a reset release saves it up to
-127.5 ns and drops it from 130.0 ns, within the 10 ns the reset takes to end. The failing test
-left is listed in ``dv/tests/known_issues.txt``:
+127.5 ns and drops it from 130.0 ns, within the 10 ns the reset takes to end.
+
+After the model took up the receive reset rule for every frame, the end windows of frames it
+resolves early, the exact ``MM_HOLD`` count and the late gate event, ``make model-test`` passed
+(848 checks) and these tests passed alone on seed 1 with a new build of ``tb_top``:
+``top-reset_rx_end``, ``top-reset_tx_release``, ``top-reset_lines``, ``top-reset_port``,
+``top-reset_core``, ``top-preempt_resets``, ``top-gates``, ``top-gate_cases`` and
+``top-gate_spur``. In ``top-reset_rx_end`` both spur 2 and trunk 12 counted two frames as
+``RX_RESET`` and received three, so the frame reset between the FIFO write and four clocks was
+received on both. The other top-level tests were not rerun with the changed model. The failing
+test left is listed in ``dv/tests/known_issues.txt``:
 
 * ``top-cbs`` (to its end at 4.1 ms) measured 100.081 and 250.359 Mb/s for the classes reserved
   100 and 250 Mb/s, within the 1 % of the test, and fails on disagreements with the model: starts
