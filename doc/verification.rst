@@ -109,24 +109,36 @@ compared with the range between the frames that surely came before the read and 
 have. The tests keep frames away from entry boundaries and meter thresholds where they want exact
 checks.
 
-The model is timing-aware where the specification leaves a window. A header lookup may happen
-up to 2 us after the frame's 64th byte, and a learn may take effect up to 2 us after the frame's
-end. Where a lookup falls inside the window of a learn or an aging pass, both outcomes are
-accepted. A ``PORT_MM_CTRL`` write takes effect between mPackets, so the status it causes is
-accepted up to one maximum frame later. Verify waits are timed by the shared 1 ms tick, so each
-lasts from ``verifyTime`` to ``verifyTime`` plus 1 ms. Gate events take effect 1 to 4 core cycles
-after the time bus reaches them, and up to 8 cycles more while an accepted change is taken in. A
-base time between 1 and 2 us ahead may be accepted or refused, and the model then stops
-predicting that port's gates. A lower class going ahead of a waiting frame, and a preemptable
-mPacket that goes on whole while an express frame waits, are errors only where the waiting frame
-was surely offered: gate open and fitting around every event of the window, hold released,
-credit not negative and no change in its first 64 cycles. When a SetAndHoldMAC entry follows a
-release by less than the hold lead, ``MM_HOLD`` may or may not count a new rise, because the
-specification does not say whether hold falls in between. Queue occupancy is not modelled, so copies
-refused for congestion (``ADMISSION``, ``NO_DESC``, ``NO_BUFFER``) are accepted wherever the DUT
-counts them, as long as the totals reconcile. The model does not predict transmit watchdog
-timing, interrupt status other than ``VERIFY_FAIL``, ``TX_TS`` and ``FRER_LATENT``, the PTP clock (it follows samples of the
-time bus), queue depths or free counts. Those are checked by directed tests.
+The model is timing-aware where the specification leaves a window. A header lookup may happen up
+to 2 us after the frame's 64th byte, and a learn may take effect up to 2 us after the frame's end.
+Where a lookup falls inside the window of a learn or an aging pass, both outcomes are accepted. A
+receive reset asserted less than one receive clock after the edge that samples ``rx_dv`` low
+discards the frame as ``RX_RESET``, one asserted four clocks or more after ``rx_dv`` falls leaves
+it received, and one in between may do either. The model therefore makes a frame's copies only
+once a reset can no longer reach it, and a reset that comes earlier takes back the frame's counts
+and its learn. A copy seen on egress settles its frame as received at once. The model may also
+have to decide a frame before its 2 us end window has passed, when a copy on another port needs
+the frames ahead of it. A port that is down so far in that window can then still come up before
+the window ends, so the copy is optional, and a port that goes down later inside the window makes
+the copy optional too. A ``PORT_MM_CTRL`` write takes effect between mPackets, so the status it
+causes is accepted up to one maximum frame later. Verify waits are timed by the shared 1 ms tick,
+so each lasts from ``verifyTime`` to ``verifyTime`` plus 1 ms. Gate events take effect 1 to 4 core
+cycles after the time bus reaches them, and up to 8 cycles more while an accepted change is taken
+in. An event less than one core cycle after the event before it, which only an entry cut by a base
+time allows, may take effect one cycle later still. A base time between 1 and 2 us ahead may be
+accepted or refused, and the model then stops predicting that port's gates. A lower class going
+ahead of a waiting frame, and a preemptable mPacket that goes on whole while an express frame
+waits, are errors only where the waiting frame was surely offered: gate open and fitting around
+every event of the window, hold released, credit not negative and no change in its first 64
+cycles. Hold rises a hold lead before a SetAndHoldMAC entry as soon as the entry is one of the
+next four events, even with a release or a swap before it. A release whose next SetAndHoldMAC
+entry is among the four events after it and within the hold lead keeps hold asserted, so
+``MM_HOLD`` counts no rise. Only a gap that exceeds the lead by less than one step of the time bus
+may count either way. Queue occupancy is not modelled, so copies refused for congestion
+(``ADMISSION``, ``NO_DESC``, ``NO_BUFFER``) are accepted wherever the DUT counts them, as long as
+the totals reconcile. The model does not predict transmit watchdog timing, interrupt status other
+than ``VERIFY_FAIL``, ``TX_TS`` and ``FRER_LATENT``, the PTP clock (it follows samples of the time
+bus), queue depths or free counts. Those are checked by directed tests.
 
 ``make model-test`` runs the model's own test (``dv/model/test_model.c``) on cases whose expected
 values were worked out by hand from the specification.
@@ -369,6 +381,10 @@ Test                         What it checks
 ``top-tx_max_bytes``         the byte limit of one transmission, preamble and SFD included
 ``top-reset_lines``          spur and trunk receive and transmit resets, each alone in mid-traffic, with a frame on the
                              first receive edge after each recovery window
+``top-reset_rx_end``         on spur 2 and trunk 12, receive resets after the end of 64-byte and longer ordinary frames:
+                             before the end is written into the receive FIFO (the frame is dropped as ``RX_RESET`` and its
+                             SA is not learned, shown by a flood to it), four clocks or more after ``rx_dv`` falls (the
+                             frame is forwarded) and in between (either), with ``RX_FRAMES`` and ``RX_RESET`` read after them
 ``top-reset_port``           port disable and enable under load
 ``top-reset_core``           the core reset in mid-traffic, an APB access in the first cycle after it and a frame on
                              the first edge after the recovery window
@@ -972,21 +988,34 @@ missed, or a weakness of the design or of its checks. Failing tests listed in
 Failing or not yet run tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A run of ``.ci/run`` from a clean clone (seed 1) passed every unit and top-level test but the two
-below, both listed in ``dv/tests/known_issues.txt``. It stopped in ``make coverage`` on a cover
-point of the test plan that had no entry in the cover point map, which is now listed, and
-``make formal`` and ``make mutants`` were then run on the same tree and passed.
+A run of ``.ci/run`` from a clean clone (seed 1) passed every unit and top-level test but
+``top-reset_tx_release`` and ``top-cbs``. It stopped in ``make coverage`` on a cover point of
+the test plan that had no entry in the cover point map, which is now listed, and ``make formal``
+and ``make mutants`` were then run on the same tree and passed.
 
-* ``top-reset_tx_release`` meets the transmit reset rule of the interface specification
-  ("Resets"). Over 140 trials on trunk 13 a ``PORT_CTRL`` enable saves the frame up to 134.4 ns
-  after its last byte and drops it from 137.0 ns, and a reset release saves it up to 127.5 ns and
-  drops it from 130.0 ns, within the 10 ns the reset takes to end. The test fails because the
-  model held no copy of one 64-byte frame that the enable sweep saved at 518.9 us, so trunk 13's
-  frame and octet counters read one frame above the model. Which side is wrong is not yet known.
+The failure of ``top-reset_tx_release`` was the reference model's. A copy on trunk 12 made the
+model decide a 64-byte frame for trunk 13 shortly after its end, before the ``PORT_CTRL`` enable
+that came inside the frame's 2 us end window, and the model took the trunk as down for the whole
+window. The switch sent the frame, as the specification allows. With the model fixed the test
+passes alone (seed 1). Over 140 trials on trunk 13 a ``PORT_CTRL`` enable saves the frame up to
+134.4 ns after its last byte and drops it from 137.0 ns, and a reset release saves it up to
+127.5 ns and drops it from 130.0 ns, within the 10 ns the reset takes to end.
+
+After the model took up the receive reset rule for every frame, the end windows of frames it
+resolves early, the exact ``MM_HOLD`` count and the late gate event, ``make model-test`` passed
+(848 checks) and these tests passed alone on seed 1 with a new build of ``tb_top``:
+``top-reset_rx_end``, ``top-reset_tx_release``, ``top-reset_lines``, ``top-reset_port``,
+``top-reset_core``, ``top-preempt_resets``, ``top-gates``, ``top-gate_cases`` and
+``top-gate_spur``. In ``top-reset_rx_end`` both spur 2 and trunk 12 counted two frames as
+``RX_RESET`` and received three, so the frame reset between the FIFO write and four clocks was
+received on both. The other top-level tests were not rerun with the changed model. The failing
+test left is listed in ``dv/tests/known_issues.txt``:
+
 * ``top-cbs`` (to its end at 4.1 ms) measured 100.081 and 250.359 Mb/s for the classes reserved
   100 and 250 Mb/s, within the 1 % of the test, and fails on disagreements with the model: starts
   without credit and ``CBS_CREDIT`` reads above the model's bound, the switch's credit always the
   higher. This is the shaper fault under "Scheduled traffic and shapers" below.
+
 Forwarding, buffers and streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1060,9 +1089,6 @@ Frame preemption
 * A link partner that floods a trunk with mPackets of a few bytes can raise reassembly events
   faster than the MIB takes them. A pending count then overflows and the event is lost. The bound
   checker flags it, and no test drives such a flood.
-* The reference model applies the receive reset rule of the interface specification ("Resets")
-  to preemptable fragments only. A receive reset just after the end of an express or ordinary
-  frame drops the frame in the switch, while the model takes it as received. No test resets there.
 
 Timing and synthesis
 ~~~~~~~~~~~~~~~~~~~~
@@ -1116,10 +1142,17 @@ Checkers and models
   scheduler checker. The two priority trees are checked against a lowest-hit reference and every
   recovered frame must fall in exactly one recovery case, but the history and ``RecovSeqNum``
   updates and the order of the Qci checks rely on the unit and top-level tests alone.
-* The reference model still checks two points loosely that the specification has since settled.
-  It accepts either count of ``MM_HOLD`` when a SetAndHoldMAC entry follows a release by less than
-  the hold lead, and it allows no extra delay for an event after an entry shorter than one step of
-  the time bus.
+* The reference model decides a frame's receive enable when the frame is reported at its end. A
+  ``PORT_CTRL`` write that clears the receive enable after that but within 2 us of the frame's 64th
+  byte can still drop the frame as ``RX_DISABLED`` in the switch, while the model takes it as
+  received. Only ``top-jabber`` disables receive, and not at such a moment. This was found by
+  reading the model.
+* A receive reset can discard a frame that the model had to resolve early, for a copy on another
+  port that needed the frames ahead of it. The model then takes back the frame's copies and its
+  ingress counts, but the frame keeps its effects on stream filters, meters and FRER, and the
+  ``PORT_DOWN``, ``ADMISSION`` or ``NO_DESC`` counts the model was sure of. Its learn is kept too
+  when a later learn has changed the same bucket. ``top-reset_rx_end`` keeps the other ports quiet,
+  so it never meets this case.
 * The Murphi models were not rerun after the RTL of the merge sublayer and FRER was written.
 * Metastability in the FIFO reset handshake is simulated only by a synchronizer model that
   resolves one edge late. The handshake has no Murphi model yet.
