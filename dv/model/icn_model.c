@@ -2405,16 +2405,21 @@ static long double close_at(int p, int cls, ps_t t, int *hold_close)
 
 /*
  * Need of a frame in byte times for the fit check, with room for the tags egress may insert:
- * 4 bytes for a VLAN tag and 6 more for an R-TAG on a port set to insert them.
+ * 4 bytes for a VLAN tag and 6 more for an R-TAG on a port set to insert them. An express frame
+ * on a port where preemption is active may wait for a preemptable mPacket to reach a cut, so it
+ * needs the hold lead in place of the start allowance. With active set to 0 or 1 the need is
+ * taken as if preemption were inactive or active.
  */
-static int fit_need(int p, int len, int path, int hold_close, ps_t t)
+static int fit_need_as(int p, int len, int path, int hold_close, int active, ps_t t)
 {
     int tags = 4;
 
-    if (hold_close && path == PATH_PREEMPT && mm_active(p, t, t) == 1)
+    if (hold_close && path == PATH_PREEMPT && active)
         return hold_lead(p, t) + allowance(p);
     if (p < HOST && ((tl_at(&m.rtag_ports, t) >> (2 * p)) & 3) == 1)
         tags += 6;
+    if (path == PATH_EXPRESS && active)
+        return 8 + len + tags + 12 + hold_lead(p, t);
     return 8 + len + tags + 12 + allowance(p);
 }
 
@@ -2447,8 +2452,9 @@ static int gate_open(int p, int cls, ps_t t)
  */
 static int fits_at(int p, int cls, int len, int path, ps_t t)
 {
-    int hold_close, g;
-    long double close, x, need, room, slack = (long double)(GATE_LAG_HI + PTP_SLACK) / 1000.0L;
+    int hold_close, g, active;
+    long double close, x, need_lo, need_hi, room;
+    long double slack = (long double)(GATE_LAG_HI + PTP_SLACK) / 1000.0L;
 
     g = gate_open(p, cls, t);
     if (g == 0)
@@ -2457,11 +2463,20 @@ static int fits_at(int p, int cls, int len, int path, ps_t t)
     if (close >= NEVER_NS)
         return g;
     x = ptp_at(t, NULL);
-    need = fit_need(p, len, path, hold_close, t) * byte_ns(p);
+    active = mm_active(p, t, t);
+    need_lo = fit_need_as(p, len, path, hold_close, active == 1, t) * byte_ns(p);
+    need_hi = need_lo;
+    if (active == 2) {
+        long double a = fit_need_as(p, len, path, hold_close, 0, t) * byte_ns(p);
+        long double b = fit_need_as(p, len, path, hold_close, 1, t) * byte_ns(p);
+
+        need_lo = a < b ? a : b;
+        need_hi = a < b ? b : a;
+    }
     room = close - x;
-    if (room >= need + slack)
+    if (room >= need_hi + slack)
         return g;
-    if (room + slack < need)
+    if (room + slack < need_lo)
         return 0;
     return 2;
 }
