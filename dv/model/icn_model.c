@@ -7086,7 +7086,7 @@ static int check_timing(int port, const copy_t *c, const frame_t *f, int cls, in
                         ps_t t_start)
 {
     ps_t t_ok, lead = PICK_LEAD, ahead_out;
-    int i;
+    int i, offer;
 
     if (t_start < f->t_end) {
         fail("tx port %d: frame %d starts at %lld ps, before it ended at ingress (%lld ps)",
@@ -7094,9 +7094,16 @@ static int check_timing(int port, const copy_t *c, const frame_t *f, int cls, in
         return ICN_ERR;
     }
 
-    /* The frame was offered at its choice, at most the start allowance before its start */
-    if (!may_start(port, cls, f->len, path, t_start - (allowance(port) + 1) * byte_ps(port) -
-                   GATE_LAG_HI, t_start)) {
+    /*
+     * The frame was offered at its choice, at most the start allowance before its start, or the
+     * hold lead for an express frame that may have waited for a cut
+     */
+    offer = allowance(port);
+    if (path == PATH_EXPRESS && port < HOST &&
+        mm_active(port, t_start - (hold_lead(port, t_start) + 1) * byte_ps(port), t_start))
+        offer = hold_lead(port, t_start);
+    if (!may_start(port, cls, f->len, path, t_start - (offer + 1) * byte_ps(port) - GATE_LAG_HI,
+                   t_start)) {
         long double lo, hi;
         credit_at(port, cls, t_start, &lo, &hi);
         fail("tx port %d: frame %d of class %d starts at %lld ps with its gate closed, not "
