@@ -108,9 +108,12 @@ module icn_sched #(
   wire [     6:0] oper_len;
   wire [     7:0] cbs_enable;
   wire [8*28-1:0] cbs_idle_slope;
-  wire [8*28-1:0] cbs_send_slope;
   wire [8*19-1:0] cbs_hi_credit;
   wire [8*19-1:0] cbs_lo_credit;
+  wire [8*21-1:0] cbs_send_int;
+  wire [8*20-1:0] cbs_send_frac;
+  wire [8*22-1:0] cbs_lo_margin;
+  wire [8*22-1:0] cbs_hi_margin;
   wire [8*32-1:0] cbs_credit;
   wire [  NC-1:0] gate_open;
 
@@ -157,9 +160,12 @@ module icn_sched #(
       .oper_len      (oper_len),
       .cbs_enable    (cbs_enable),
       .cbs_idle_slope(cbs_idle_slope),
-      .cbs_send_slope(cbs_send_slope),
       .cbs_hi_credit (cbs_hi_credit),
       .cbs_lo_credit (cbs_lo_credit),
+      .cbs_send_int  (cbs_send_int),
+      .cbs_send_frac (cbs_send_frac),
+      .cbs_lo_margin (cbs_lo_margin),
+      .cbs_hi_margin (cbs_hi_margin),
       .cbs_credit    (cbs_credit),
       .irq_gate_error(irq_gate_error)
   );
@@ -306,9 +312,12 @@ module icn_sched #(
       .rst_n         (rst_n),
       .cbs_enable    (cbs_enable),
       .cbs_idle_slope(cbs_idle_slope),
-      .cbs_send_slope(cbs_send_slope),
       .cbs_hi_credit (cbs_hi_credit),
       .cbs_lo_credit (cbs_lo_credit),
+      .cbs_send_int  (cbs_send_int),
+      .cbs_send_frac (cbs_send_frac),
+      .cbs_lo_margin (cbs_lo_margin),
+      .cbs_hi_margin (cbs_hi_margin),
       .transmit      (wire_transmit),
       .gate_open     (gate_open),
       .q_nonempty    (q_nonempty),

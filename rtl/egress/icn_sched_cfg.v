@@ -54,9 +54,12 @@ module icn_sched_cfg (
     // shapers
     output wire [     7:0] cbs_enable,
     output wire [8*28-1:0] cbs_idle_slope,
-    output wire [8*28-1:0] cbs_send_slope,
     output wire [8*19-1:0] cbs_hi_credit,
     output wire [8*19-1:0] cbs_lo_credit,
+    output wire [8*21-1:0] cbs_send_int,
+    output wire [8*20-1:0] cbs_send_frac,
+    output wire [8*22-1:0] cbs_lo_margin,
+    output wire [8*22-1:0] cbs_hi_margin,
     input  wire [8*32-1:0] cbs_credit,
 
     // a refused ConfigChange
@@ -349,13 +352,56 @@ module icn_sched_cfg (
   assign lst_wivl       = reg_ivl_q;
   assign cbs_enable     = reg_cbs_enable_q;
 
+  // Shaper margins
+  // The send step is kept negated, and the low limit plus that step and the idle step less the
+  // high limit are kept as margins, so the shaper tests its limits without an add in front. They
+  // are formed from the write data as the slope or limit is written, so a write reaches the
+  // shaper in the same cycle as the register itself.
+  wire        mgn_wr = (acc_state_q == ACC_IDLE) && acc_wr && dec_cbs;
+  wire        mgn_wr_frac = (cfg_wdata[19:0] != 20'd0);
+  wire [20:0] mgn_wr_send_int = ~{13'd0, cfg_wdata[27:20]} + {20'd0, !mgn_wr_frac};
+  wire [19:0] mgn_wr_send_frac = -cfg_wdata[19:0];
+
   genvar g;
   generate
     for (g = 0; g < 8; g = g + 1) begin : g_cbs
+      reg  [20:0] mgn_send_int_q;
+      reg  [19:0] mgn_send_frac_q;
+      reg  [21:0] mgn_lo_q;
+      reg  [21:0] mgn_hi_q;
+      wire        mgn_class = mgn_wr && (dec_class == g);
+      wire        mgn_idle = mgn_class && (dec_field == ICN_SCH_CBS_IDLE);
+      wire        mgn_send = mgn_class && (dec_field == ICN_SCH_CBS_SEND);
+      wire        mgn_hi = mgn_class && (dec_field == ICN_SCH_CBS_HI);
+      wire        mgn_lo = mgn_class && (dec_field == ICN_SCH_CBS_LO);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mgn_send_int_q  <= 21'd0;
+          mgn_send_frac_q <= 20'd0;
+          mgn_lo_q        <= 22'd0;
+          mgn_hi_q        <= 22'd0;
+        end else begin
+          if (mgn_send) begin
+            mgn_send_int_q  <= mgn_wr_send_int;
+            mgn_send_frac_q <= mgn_wr_send_frac;
+            mgn_lo_q        <= {3'd0, reg_lo_q[g]} + ~{14'd0, cfg_wdata[27:20]} +
+                               {21'd0, !mgn_wr_frac};
+          end else if (mgn_lo) begin
+            mgn_lo_q <= {3'd0, cfg_wdata[18:0]} + {mgn_send_int_q[20], mgn_send_int_q};
+          end
+          if (mgn_idle) mgn_hi_q <= {14'd0, cfg_wdata[27:20]} - {3'd0, reg_hi_q[g]};
+          else if (mgn_hi) mgn_hi_q <= {14'd0, reg_idle_q[g][27:20]} - {3'd0, cfg_wdata[18:0]};
+        end
+      end
+
       assign cbs_idle_slope[28*g+:28] = reg_idle_q[g];
-      assign cbs_send_slope[28*g+:28] = reg_send_q[g];
       assign cbs_hi_credit[19*g+:19]  = reg_hi_q[g];
       assign cbs_lo_credit[19*g+:19]  = reg_lo_q[g];
+      assign cbs_send_int[21*g+:21]   = mgn_send_int_q;
+      assign cbs_send_frac[20*g+:20]  = mgn_send_frac_q;
+      assign cbs_lo_margin[22*g+:22]  = mgn_lo_q;
+      assign cbs_hi_margin[22*g+:22]  = mgn_hi_q;
     end
   endgenerate
 
