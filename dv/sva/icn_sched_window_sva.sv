@@ -13,6 +13,8 @@ module icn_sched_window_sva (
     input logic [33:0] d5,
     input logic        wlk_append,
     input logic [ 2:0] nxt_free,
+    input logic [ 5:0] append_at,
+    input logic        cmt_apply,
     input logic        win_shift,
     input logic        due1,
     input logic        pending,
@@ -44,6 +46,18 @@ module icn_sched_window_sva (
   // the walker only appends where there is room
   a_append_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) wlk_append |-> nxt_free != 3'd6);
+
+  // the append slot taken from the valid bits is the first slot left free by the shift and the
+  // drop, because an append never meets a commit
+  a_append_no_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wlk_append && cmt_apply));
+
+  a_append_first_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wlk_append |-> append_at == (6'd1 << nxt_free));
+
+  a_append_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !wlk_append |-> append_at == 6'd0);
 
   // a shift is due
   a_shift_due :
@@ -81,6 +95,8 @@ bind icn_sched_window icn_sched_window_sva u_icn_sched_window_sva (
     .d5            (sl_d_q[5]),
     .wlk_append    (wlk_append),
     .nxt_free      (nxt_free),
+    .append_at     ({upd_app[5], upd_app[4], upd_app[3], upd_app[2], upd_app[1], upd_app[0]}),
+    .cmt_apply     (cmt_apply),
     .win_shift     (win_shift),
     .due1          (sl_due_q[1]),
     .pending       (eng_pending_q),

@@ -125,6 +125,8 @@ module icn_sched_window (
   // Every distance drops by the nanoseconds of the last cycle. A distance is due next cycle
   // when it is at most that step, which is a compare of the low bits beside the subtract.
   wire [DW-1:0] dec_delta = {{(DW - 10) {1'b0}}, delta_q};
+  reg  [DW-1:0] dec_sub     [0:NSL-1];
+  reg           dec_stop    [0:NSL-1];
   reg  [DW-1:0] dec_d       [0:NSL-1];
   reg           dec_due     [0:NSL-1];
   integer k1;
@@ -138,7 +140,9 @@ module icn_sched_window (
   always @(*) begin
     for (k1 = 0; k1 < NSL; k1 = k1 + 1) begin
       // the entry in force may run long while idle, so its distance stops at -2^32
-      dec_d[k1]    = (sl_d_q[k1][DW-1:DW-2] == 2'b10) ? sl_d_q[k1] : sl_d_q[k1] - dec_delta;
+      dec_sub[k1]  = sl_d_q[k1] - dec_delta;
+      dec_stop[k1] = (sl_d_q[k1][DW-1:DW-2] == 2'b10);
+      dec_d[k1]    = dec_stop[k1] ? sl_d_q[k1] : dec_sub[k1];
       dec_due[k1]  = sl_d_q[k1][DW-1] ||
                      ((sl_d_q[k1][DW-2:10] == {(DW - 11) {1'b0}}) && (sl_d_q[k1][9:0] <= delta_q));
     end
@@ -146,15 +150,20 @@ module icn_sched_window (
 
   // Change time countdown
   // While the change time is too far to count, it is loaded again from the time base on every
-  // cycle, and once near it counts down like the slots.
+  // cycle, and once near it counts down like the slots. The fresh and the kept distance are
+  // both counted down, and the reload only picks between the results.
   reg           eng_cct_far_q;
   wire          cct_load = (cmt_state_q == K_SNAP);
   wire          cct_reload = cct_load || (eng_cct_far_q && distance_valid);
-  wire [DW-1:0] cct_src = cct_reload ? distance : eng_cct_d_q;
   wire          cct_src_far = cct_reload ? distance_far : eng_cct_far_q;
-  wire [DW-1:0] cct_dec = cct_src_far ? DIST_FAR : cct_src - dec_delta;
-  wire          cct_due_next = !cct_src_far && (cct_src[DW-1] ||
-                 ((cct_src[DW-2:10] == {(DW - 11) {1'b0}}) && (cct_src[9:0] <= delta_q)));
+  wire [DW-1:0] cct_load_sub = distance - dec_delta;
+  wire [DW-1:0] cct_keep_sub = eng_cct_d_q - dec_delta;
+  wire          cct_load_due = distance[DW-1] ||
+                 ((distance[DW-2:10] == {(DW - 11) {1'b0}}) && (distance[9:0] <= delta_q));
+  wire          cct_keep_due = eng_cct_d_q[DW-1] ||
+                 ((eng_cct_d_q[DW-2:10] == {(DW - 11) {1'b0}}) && (eng_cct_d_q[9:0] <= delta_q));
+  wire [DW-1:0] cct_dec = cct_src_far ? DIST_FAR : cct_reload ? cct_load_sub : cct_keep_sub;
+  wire          cct_due_next = !cct_src_far && (cct_reload ? cct_load_due : cct_keep_due);
 
   // Window shift
   wire          win_shift = sl_v_q[1] && sl_due_q[1] && !cmt_freeze && !time_step;
@@ -420,6 +429,17 @@ module icn_sched_window (
   assign commit_applied = cmt_apply;
 
   // Window update
+  // A slot keeps its event or takes the one above on a shift, a swap slot follows the change
+  // time, and the walker appends at the first free slot. Slots fill from 0 without gaps, and an
+  // append never meets a commit, so the free slot comes from the valid bits as they are. Every
+  // countdown is subtracted ahead, and the selects only pick a finished distance.
+  wire          upd_move = sl_v_q[1] && sl_due_q[1] && !cmt_freeze;
+  reg           upd_up   [0:NSL-1];
+  reg           upd_app  [0:NSL-1];
+  reg           upd_sw   [0:NSL-1];
+  reg           upd_cct  [0:NSL-1];
+  reg           upd_slot [0:NSL-1];
+  reg           nxt_keep [0:NSL-1];
   reg           nxt_v    [0:NSL-1];
   reg  [DW-1:0] nxt_d    [0:NSL-1];
   reg           nxt_due  [0:NSL-1];
@@ -431,65 +451,71 @@ module icn_sched_window (
   reg  [   5:0] nxt_idx  [0:NSL-1];
   reg  [  29:0] nxt_off  [0:NSL-1];
   reg  [  29:0] nxt_ivl  [0:NSL-1];
-  reg  [   2:0] nxt_free;
   reg  [   2:0] s;
+  reg  [   2:0] u;
 
   always @(*) begin
     for (k5 = 0; k5 < NSL; k5 = k5 + 1) begin
-      s = (win_shift && k5 < NSL - 1) ? k5[2:0] + 3'd1 : k5[2:0];
-      nxt_v[k5]     = (win_shift && k5 == NSL - 1) ? 1'b0 : sl_v_q[s];
-      nxt_d[k5]     = dec_d[s];
-      nxt_due[k5]   = dec_due[s];
-      nxt_gates[k5] = sl_gates_q[s];
-      nxt_op[k5]    = sl_op_q[s];
-      nxt_swap[k5]  = sl_swap_q[s];
-      nxt_cs[k5]    = sl_cs_q[s];
-      nxt_bank[k5]  = sl_bank_q[s];
-      nxt_idx[k5]   = sl_idx_q[s];
-      nxt_off[k5]   = sl_off_q[s];
-      nxt_ivl[k5]   = sl_ivl_q[s];
-      if (cmt_apply && cmt_drop[k5]) nxt_v[k5] = 1'b0;
-    end
+      upd_up[k5]    = upd_move && (k5 < NSL - 1);
+      s             = upd_up[k5] ? k5[2:0] + 3'd1 : k5[2:0];
+      u             = (k5 < NSL - 1) ? k5[2:0] + 3'd1 : k5[2:0];
+      nxt_keep[k5]  = (upd_move && k5 == NSL - 1) ? 1'b0 : sl_v_q[s];
+      if (cmt_apply && cmt_drop[k5]) nxt_keep[k5] = 1'b0;
 
-    // the entry in force needs no swap mark, and the change time is followed on the swap slot
-    nxt_swap[0] = 1'b0;
-    for (k5 = 1; k5 < NSL; k5 = k5 + 1) begin
-      if (nxt_swap[k5]) begin
-        nxt_d[k5]   = cct_dec;
-        nxt_due[k5] = cct_due_next;
-      end
-    end
+      // the tail slot on a shift, the slot after it otherwise
+      upd_app[k5] = 1'b0;
+      if (k5 > 0)
+        upd_app[k5] = wlk_append && (upd_move ? (sl_v_q[k5] && (k5 == NSL - 1 || !sl_v_q[u])) :
+                                                (sl_v_q[k5-1] && !sl_v_q[k5]));
+      upd_sw[k5]   = (k5 > 0) && sl_swap_q[s];
+      upd_cct[k5]  = upd_app[k5] ? wlk_swap_q : upd_sw[k5];
+      upd_slot[k5] = !upd_app[k5] && !upd_sw[k5];
 
-    // append at the first free slot
-    nxt_free = NSL[2:0];
-    for (k5 = NSL - 1; k5 > 0; k5 = k5 - 1) if (!nxt_v[k5]) nxt_free = k5[2:0];
-    if (wlk_append) begin
-      for (k5 = 1; k5 < NSL; k5 = k5 + 1) begin
-        if (k5[2:0] == nxt_free) begin
-          nxt_v[k5]     = 1'b1;
-          nxt_gates[k5] = ram_gates;
-          nxt_op[k5]    = ram_op;
-          nxt_ivl[k5]   = ram_ivl;
-          nxt_swap[k5]  = wlk_swap_q;
-          if (wlk_swap_q) begin
-            nxt_d[k5]    = cct_dec;
-            nxt_due[k5]  = cct_due_next;
-            nxt_cs[k5]   = 1'b1;
-            nxt_bank[k5] = !eng_oper_bank_q;
-            nxt_idx[k5]  = 6'd0;
-            nxt_off[k5]  = 30'd0;
-          end else begin
-            nxt_d[k5]    = wlk_dn;
-            nxt_due[k5]  = wlk_dn_due;
-            nxt_cs[k5]   = wlk_wrap_q;
-            nxt_bank[k5] = wlk_bank_q;
-            nxt_idx[k5]  = wlk_nidx_q;
-            nxt_off[k5]  = wlk_noff_q;
-          end
-        end
+      nxt_v[k5]     = nxt_keep[k5] || upd_app[k5];
+      nxt_gates[k5] = upd_app[k5] ? ram_gates : sl_gates_q[s];
+      nxt_op[k5]    = upd_app[k5] ? ram_op : sl_op_q[s];
+      nxt_ivl[k5]   = upd_app[k5] ? ram_ivl : sl_ivl_q[s];
+      nxt_swap[k5]  = upd_app[k5] ? wlk_swap_q : upd_sw[k5];
+      if (upd_app[k5] && wlk_swap_q) begin
+        nxt_cs[k5]   = 1'b1;
+        nxt_bank[k5] = !eng_oper_bank_q;
+        nxt_idx[k5]  = 6'd0;
+        nxt_off[k5]  = 30'd0;
+      end else if (upd_app[k5]) begin
+        nxt_cs[k5]   = wlk_wrap_q;
+        nxt_bank[k5] = wlk_bank_q;
+        nxt_idx[k5]  = wlk_nidx_q;
+        nxt_off[k5]  = wlk_noff_q;
+      end else begin
+        nxt_cs[k5]   = sl_cs_q[s];
+        nxt_bank[k5] = sl_bank_q[s];
+        nxt_idx[k5]  = sl_idx_q[s];
+        nxt_off[k5]  = sl_off_q[s];
       end
+
+      // distance and due flag, one-hot over the finished countdowns
+      nxt_d[k5] = ({DW{upd_slot[k5] && !upd_up[k5] && dec_stop[k5]}} & sl_d_q[k5]) |
+                  ({DW{upd_slot[k5] && !upd_up[k5] && !dec_stop[k5]}} & dec_sub[k5]) |
+                  ({DW{upd_slot[k5] && upd_up[k5] && dec_stop[u]}} & sl_d_q[u]) |
+                  ({DW{upd_slot[k5] && upd_up[k5] && !dec_stop[u]}} & dec_sub[u]) |
+                  ({DW{upd_cct[k5] && cct_src_far}} & DIST_FAR) |
+                  ({DW{upd_cct[k5] && !cct_src_far && cct_reload}} & cct_load_sub) |
+                  ({DW{upd_cct[k5] && !cct_src_far && !cct_reload}} & cct_keep_sub) |
+                  ({DW{upd_app[k5] && !wlk_swap_q}} & wlk_dn);
+      nxt_due[k5] = (upd_slot[k5] && (upd_up[k5] ? dec_due[u] : dec_due[k5])) ||
+                    (upd_cct[k5] && cct_due_next) || (upd_app[k5] && !wlk_swap_q && wlk_dn_due);
     end
     nxt_v[0] = 1'b1;
+  end
+
+  // first free slot after the shift and drop, for the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [2:0] nxt_free;
+  /* verilator lint_on UNUSEDSIGNAL */
+  integer k8;
+  always @(*) begin
+    nxt_free = NSL[2:0];
+    for (k8 = NSL - 1; k8 > 0; k8 = k8 - 1) if (!nxt_keep[k8]) nxt_free = k8[2:0];
   end
 
   always @(posedge clk or negedge rst_n) begin
