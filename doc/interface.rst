@@ -361,6 +361,12 @@ next legal point, before the close, and no fragment starts or resumes while hold
 Every other class, and every class on a port where preemption is not active, needs its whole
 frame to fit.
 
+An express frame on a port where preemption is active can find a preemptable mPacket on the wire
+that may not be cut yet, and then waits up to ``143 + 64 * addFragSize`` byte times for the wire
+(see "Frame preemption"). An express class on such a port therefore needs ``8 + L + T + 12 + HL``
+byte times, with the hold lead in place of the start allowance. For example, a 1,000-byte express
+frame on a trunk that inserts R-TAGs needs 1,223 byte times (9.784 us) at ``addFragSize`` 0.
+
 Transmission overrun
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -1,9 +1,11 @@
 // Fit check of one port.
 // Each class's head frame needs its wire time, with room for an inserted VLAN tag and, on a port
-// that inserts R-TAGs, an R-TAG, plus the start allowance before its gate closes. A preemptable
-// class that closes at a SetAndHoldMAC event on a port with preemption active needs only the hold
-// lead plus the allowance. Byte times are multiplied out with shifts and adds, 800 ns on a spur
-// and 8 ns on a trunk. The host port has no wire, so every frame fits there.
+// that inserts R-TAGs, an R-TAG, plus the start allowance before its gate closes. With preemption
+// active an express frame may first wait for a preemptable mPacket to reach a cut, so express
+// classes need the hold lead in place of the allowance, and a preemptable class that closes at a
+// SetAndHoldMAC event needs only the hold lead plus the allowance. Byte times are multiplied out
+// with shifts and adds, 800 ns on a spur and 8 ns on a trunk. The host port has no wire, so every
+// frame fits there.
 
 module icn_sched_fit #(
     parameter PORT = 0
@@ -55,26 +57,36 @@ module icn_sched_fit #(
 
   // Needs
   reg  [NW-1:0] fit_need_q      [0:7];
+  reg  [NW-1:0] fit_extra_q     [0:7];
   reg  [NW-1:0] fit_lead_q;
   reg  [NW-1:0] fit_hold_need_q;
-  wire [  11:0] fit_lead_bytes = HOLD_BYTES + {4'd0, add_frag_size, 6'd0} + START_BYTES;
-  // The fixed part of the need is a constant in nanoseconds, added beside the length's shifted
-  // copies, so no byte count is summed ahead of the multiply.
+  wire [  11:0] fit_wait_bytes = HOLD_BYTES + {4'd0, add_frag_size, 6'd0};
+  wire [  11:0] fit_lead_bytes = fit_wait_bytes + START_BYTES;
+  // The fixed part of the need is kept in nanoseconds per class, added beside the length's
+  // shifted copies, so no byte count is summed ahead of the multiply. A change of mode reaches
+  // the need a cycle later than a new length.
   localparam [NW-1:0] EXTRA_NS = byte_ns(FRAME_EXTRA + START_BYTES);
   localparam [NW-1:0] EXTRA_RTAG_NS = byte_ns(FRAME_EXTRA + START_BYTES + RTAG_BYTES);
   wire [NW-1:0] fit_extra_ns = rtag_insert ? EXTRA_RTAG_NS : EXTRA_NS;
+  wire [NW-1:0] fit_wait_ns = byte_ns(fit_wait_bytes);
   wire [  10:0] fit_short_max = rtag_insert ? SPUR_SHORT_MAX_RTAG : SPUR_SHORT_MAX;
   integer c1;
   integer c2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (c1 = 0; c1 < 8; c1 = c1 + 1) fit_need_q[c1] <= {NW{1'b0}};
+      for (c1 = 0; c1 < 8; c1 = c1 + 1) begin
+        fit_need_q[c1]  <= {NW{1'b0}};
+        fit_extra_q[c1] <= {NW{1'b0}};
+      end
       fit_lead_q      <= {NW{1'b0}};
       fit_hold_need_q <= {NW{1'b0}};
     end else begin
-      for (c1 = 0; c1 < 8; c1 = c1 + 1)
-        fit_need_q[c1] <= byte_ns({1'b0, q_head_len[11*c1+:11]}) + fit_extra_ns;
+      for (c1 = 0; c1 < 8; c1 = c1 + 1) begin
+        fit_extra_q[c1] <= fit_extra_ns +
+                           ((mm_active && !preempt_mask[c1]) ? fit_wait_ns : {NW{1'b0}});
+        fit_need_q[c1]  <= byte_ns({1'b0, q_head_len[11*c1+:11]}) + fit_extra_q[c1];
+      end
       fit_lead_q      <= byte_ns(fit_lead_bytes);
       fit_hold_need_q <= byte_ns(fit_lead_bytes + START_BYTES);
     end

@@ -236,7 +236,10 @@ class gate_model;
         close_hold = (evq[w+k].op == OP_HOLD);
       end
     end
+    // with preemption active an express frame may wait for a preemptable mPacket to reach a cut,
+    // so it needs the hold lead in place of the start allowance
     if (close_hold && pre && active) need = hold_lead_ns(add_frag) + start_bytes * byte_ns;
+    else if (active && !pre) need = (len + 24 + (rtag ? 6 : 0)) * byte_ns + hold_lead_ns(add_frag);
     else need = (len + 24 + (rtag ? 6 : 0) + start_bytes) * byte_ns;
     return (close_t - t_dist) >= need;
   endfunction

@@ -675,6 +675,58 @@ module tb_gate;
     $display("fit check: 1,522 bytes never offered, 100 bytes offered %0d times", takes3);
   endtask
 
+  // With preemption active an express frame may wait for a preemptable mPacket to reach a cut,
+  // so it needs the hold lead in place of the start allowance. 100 bytes need 174 byte times
+  // without preemption, and 124 plus the lead of 193 (addFragSize 0) or 257 (addFragSize 1)
+  // with it, so in a 3 us window they may start in its first 1,608 ns, its first 464 ns, or never.
+  task automatic test_express_wait();
+    gcl_list_t l = make_list(now_ns() + 5_000, 10_000, 2);
+    longint limit[3] = '{464, -1, 1_608};
+    l.ivl[0] = 3_000; l.gates[0] = 'h20;
+    l.ivl[1] = 7_000; l.gates[1] = 'h01;
+    head_len[TRUNK][5] = 11'd100;
+    q_head_valid[TRUNK] = 8'h20;
+    preempt_mask[TRUNK] = 8'h0F;
+    write_list(TRUNK, l);
+    change(TRUNK, l, 1);
+    wait_ns(l.base - now_ns() + l.cycle);
+    tx_open[TRUNK] = 1'b1;
+    for (int phase = 0; phase < 3; phase++) begin
+      longint latest = -1;
+      int takes = 0;
+      mm_active[TRUNK] = (phase < 2);
+      add_frag[TRUNK] = 2'(phase == 1);
+      wait_ns(l.cycle);
+      take_class[TRUNK].delete();
+      take_time[TRUNK].delete();
+      reader_on[TRUNK] = 1'b1;
+      wait_ns(5 * l.cycle);
+      reader_on[TRUNK] = 1'b0;
+      foreach (take_class[TRUNK][k]) begin
+        longint offset = (take_time[TRUNK][k] - l.base) % l.cycle;
+        if (take_class[TRUNK][k] != 5) continue;
+        takes++;
+        if (offset > latest) latest = offset;
+      end
+      if (limit[phase] < 0 && takes != 0)
+        fail($sformatf("express class offered with no room for the wait, addFragSize %0d",
+                       add_frag[TRUNK]));
+      if (limit[phase] >= 0 && takes == 0) fail($sformatf("express class never offered (%0d)", phase));
+      if (latest > limit[phase] + 20)
+        fail($sformatf("express class taken %0d ns into its window, %0d allowed (%0d)", latest,
+                       limit[phase], phase));
+      if (phase == 2 && latest <= limit[0] + 20)
+        fail("without preemption the express class was held back as if waiting for a cut");
+      $display("express wait: phase %0d, %0d takes, latest %0d ns into the window", phase, takes,
+               latest);
+    end
+    tx_open[TRUNK] = 1'b0;
+    q_head_valid[TRUNK] = 8'h00;
+    preempt_mask[TRUNK] = 8'h00;
+    mm_active[TRUNK] = 1'b0;
+    add_frag[TRUNK] = 2'd0;
+  endtask
+
   // a frame on the wire when a swap closes its gate counts TX_OVERRUN
   task automatic test_overrun();
     gcl_list_t a = make_list(now_ns() + 5_000, 10_000, 1);
@@ -1271,6 +1323,7 @@ module tb_gate;
     test_time_step();
     test_hold_spur();
     test_never_fits();
+    test_express_wait();
     test_overrun();
     test_hold_swaps();
     test_registers();
