@@ -158,3 +158,41 @@ bind icn_sched icn_sched_gate_cover u_gate_cover (
     .closing   (gate_closing),
     .transmit  (wire_transmit)
 );
+
+// A gate that opens for one entry of 40 ns only, with a frame at its class's head that the fit
+// check refuses
+module icn_sched_fit_cover (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        valid,
+    input logic [ 5:0] head,
+    input logic [29:0] interval,
+    input logic [ 7:0] gates,
+    input logic [ 7:0] next_gates,
+    input logic [ 7:0] queued,
+    input logic [ 7:0] fit_ok
+);
+  logic [5:0] head_q;
+  logic [7:0] gates_q, before_gates;
+  always @(posedge clk) begin
+    head_q  <= head;
+    gates_q <= gates;
+    if (head != head_q) before_gates <= gates_q;
+  end
+
+  c_gate_40ns_window :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      valid && interval == 30'd40 && |(~before_gates & gates & ~next_gates & queued & ~fit_ok));
+endmodule
+
+bind icn_sched icn_sched_fit_cover u_fit_cover (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .valid     (u_gate.u_window.sl_v_q[0] && u_gate.u_window.sl_v_q[1] && u_gate.running),
+    .head      (u_gate.u_window.sl_idx_q[0]),
+    .interval  (u_gate.u_window.sl_ivl_q[0]),
+    .gates     (u_gate.u_window.sl_gates_q[0]),
+    .next_gates(u_gate.u_window.sl_gates_q[1]),
+    .queued    (q_head_valid),
+    .fit_ok    (fit_ok)
+);

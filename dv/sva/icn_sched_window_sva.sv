@@ -116,7 +116,12 @@ module icn_sched_window_cover (
     input logic [ 5:0] head,
     input logic [29:0] interval,
     input logic [ 7:0] gates,
-    input logic [ 7:0] next_gates
+    input logic [ 7:0] next_gates,
+    input logic        shift,
+    input logic [29:0] next_interval,
+    input logic        after_valid,
+    input logic [ 1:0] after_op,
+    input logic [ 7:0] after_gates
 );
   // Gates of the entry before the one in force
   logic [5:0] head_q;
@@ -130,14 +135,25 @@ module icn_sched_window_cover (
   c_gate_closed_by_40ns :
   cover property (@(posedge clk) disable iff (!rst_n)
       valid && interval == 30'd40 && |(before_gates & next_gates & ~gates));
+
+  // a window of 70 us opening, closed by the SetAndHoldMAC entry after it
+  c_gate_hold_70us :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      valid && shift && next_interval == 30'd70_000 && after_valid && after_op == 2'd1 &&
+      |(~gates & next_gates & ~after_gates));
 endmodule
 
 bind icn_sched_window icn_sched_window_cover u_cover (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .valid     (sl_v_q[0] && sl_v_q[1] && eng_running_q),
-    .head      (sl_idx_q[0]),
-    .interval  (sl_ivl_q[0]),
-    .gates     (sl_gates_q[0]),
-    .next_gates(sl_gates_q[1])
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .valid        (sl_v_q[0] && sl_v_q[1] && eng_running_q),
+    .head         (sl_idx_q[0]),
+    .interval     (sl_ivl_q[0]),
+    .gates        (sl_gates_q[0]),
+    .next_gates   (sl_gates_q[1]),
+    .shift        (win_shift),
+    .next_interval(sl_ivl_q[1]),
+    .after_valid  (sl_v_q[2]),
+    .after_op     (sl_op_q[2]),
+    .after_gates  (sl_gates_q[2])
 );
