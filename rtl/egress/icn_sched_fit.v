@@ -57,36 +57,35 @@ module icn_sched_fit #(
 
   // Needs
   reg  [NW-1:0] fit_need_q      [0:7];
-  reg  [NW-1:0] fit_extra_q     [0:7];
   reg  [NW-1:0] fit_lead_q;
   reg  [NW-1:0] fit_hold_need_q;
-  wire [  11:0] fit_wait_bytes = HOLD_BYTES + {4'd0, add_frag_size, 6'd0};
-  wire [  11:0] fit_lead_bytes = fit_wait_bytes + START_BYTES;
-  // The fixed part of the need is kept in nanoseconds per class, added beside the length's
-  // shifted copies, so no byte count is summed ahead of the multiply. A change of mode reaches
-  // the need a cycle later than a new length.
-  localparam [NW-1:0] EXTRA_NS = byte_ns(FRAME_EXTRA + START_BYTES);
-  localparam [NW-1:0] EXTRA_RTAG_NS = byte_ns(FRAME_EXTRA + START_BYTES + RTAG_BYTES);
-  wire [NW-1:0] fit_extra_ns = rtag_insert ? EXTRA_RTAG_NS : EXTRA_NS;
-  wire [NW-1:0] fit_wait_ns = byte_ns(fit_wait_bytes);
+  wire [  11:0] fit_lead_bytes = HOLD_BYTES + {4'd0, add_frag_size, 6'd0} + START_BYTES;
   wire [  10:0] fit_short_max = rtag_insert ? SPUR_SHORT_MAX_RTAG : SPUR_SHORT_MAX;
   integer c1;
   integer c2;
 
+  // The fixed part of the need depends on four mode bits only, so it is a small table in
+  // nanoseconds added beside the length's shifted copies, and no byte count is summed ahead of
+  // the multiply.
+  function [NW-1:0] extra_ns;
+    input rtag;
+    input wait_cut;
+    input [1:0] frag;
+    begin
+      extra_ns = byte_ns(FRAME_EXTRA + START_BYTES + (rtag ? RTAG_BYTES : 12'd0) +
+                         (wait_cut ? HOLD_BYTES + {4'd0, frag, 6'd0} : 12'd0));
+    end
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (c1 = 0; c1 < 8; c1 = c1 + 1) begin
-        fit_need_q[c1]  <= {NW{1'b0}};
-        fit_extra_q[c1] <= {NW{1'b0}};
-      end
+      for (c1 = 0; c1 < 8; c1 = c1 + 1) fit_need_q[c1] <= {NW{1'b0}};
       fit_lead_q      <= {NW{1'b0}};
       fit_hold_need_q <= {NW{1'b0}};
     end else begin
-      for (c1 = 0; c1 < 8; c1 = c1 + 1) begin
-        fit_extra_q[c1] <= fit_extra_ns +
-                           ((mm_active && !preempt_mask[c1]) ? fit_wait_ns : {NW{1'b0}});
-        fit_need_q[c1]  <= byte_ns({1'b0, q_head_len[11*c1+:11]}) + fit_extra_q[c1];
-      end
+      for (c1 = 0; c1 < 8; c1 = c1 + 1)
+        fit_need_q[c1] <= byte_ns({1'b0, q_head_len[11*c1+:11]}) +
+                          extra_ns(rtag_insert, mm_active && !preempt_mask[c1], add_frag_size);
       fit_lead_q      <= byte_ns(fit_lead_bytes);
       fit_hold_need_q <= byte_ns(fit_lead_bytes + START_BYTES);
     end
