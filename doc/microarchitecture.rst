@@ -762,6 +762,42 @@ slots the change removes are dropped. For each class, the window gives the dista
 of the next four events that closes the gate, which ``icn_sched_fit`` compares with the head
 frame's need.
 
+Every slot's distance is counted down in every cycle whether or not the slot keeps it, and so is
+the change time, once from its kept value and once fresh from the time base. The shift, the swap
+slot and the append then only pick one finished distance per slot in a single AND-OR stage. Its
+selects come from the valid and swap bits and are ready before the subtracts end. We take the
+append slot as the tail on a shift and the slot after it otherwise, which holds because slots
+fill from 0 without gaps and the walker never appends in the cycle a ConfigChange drops slots.
+The bound checker asserts both. With preemption active an express class needs the hold lead in
+place of the start allowance, because its frame may first wait for a preemptable mPacket to reach
+a cut.
+
+A shaper forms its three candidate credits in parallel: sending, climbing by the idle slope, and
+held with its pending carry taken in. Beside the sums it tests the limits on the old credit
+against two margins per class, the low limit plus the send step and the idle step less the high
+limit. ``icn_sched_cfg`` keeps these margins, and the send step negated, in registers of its own.
+They are formed from the write data as a slope or limit is written, so a write reaches the shaper
+in the same cycle as the register. The case of the credit table and the limit results then only
+select a finished sum. For example, a class sending with credit ``C`` goes to its low limit when
+``C`` plus the low margin is negative.
+
+The two paths were counted in gate levels with every two-input gate, XOR, AND-OR and 2:1 mux as
+one level and log-depth adders (one level of propagate and generate, one per prefix stage, one
+XOR):
+
+==================  ========  =====  =================================================
+Path                Before    Now    Made of, now
+==================  ========  =====  =================================================
+slot countdown      about 17  12-14  34-bit subtract 8, pick 3 to 4, time step 1
+shaper credit step  about 28  11-13  21-bit sum 7, low-limit select 1 to 2, case 3 to 4
+==================  ========  =====  =================================================
+
+The selects of the slot pick arrive after about 9 levels (freeze decode, shift, append slot and
+fan-out), so that side of the path is about 14. Neither path has been timed by synthesis. The cost
+is one more 34-bit subtract per port for the change time, and per class 85 flip-flops and four
+22-bit adders for the margins and seven adders in the shaper, where it had two adders and two
+compares.
+
 The class of each frame taken is kept per path. When ``sts_tx_active`` rises, the class of the
 last frame taken on the path that ``sts_tx_pre`` names is the class on the wire. The shapers use
 it as their transmit state, and a gate that closes on that class while the wire is active counts
