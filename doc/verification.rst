@@ -159,7 +159,8 @@ Test                 What it checks
 ``unit-gate``        the gate engine against the bench's own model of the list arithmetic: 64
                      entries of 40 ns after reset, swaps in mid-cycle, every refused change, time
                      steps back and forward, hold lead and hold at swaps, fit check cases with a
-                     frame that never fits, the R-TAG allowance, ``TX_OVERRUN``, shaper credit
+                     frame that never fits, the R-TAG allowance, the hold lead of an express class
+                     under preemption at ``addFragSize`` 0 and 1, ``TX_OVERRUN``, shaper credit
                      (with a last frame dequeued before its preamble), a second boundary, far
                      events that the walker appends behind a burst of short entries
 ``unit-merge``       a spur and a trunk port with a link partner model: every mPacket compared
@@ -898,7 +899,7 @@ cover points hit                all 49    43 of 49
 Seven RTL files have no line data, because no unit testbench builds them: the top level
 ``icn_switch``, ``icn_ts``, ``icn_fwd``, ``icn_tick`` and three small helpers of the buffer
 manager. The line and branch figures therefore leave out the wiring of the top level, which only
-``tb_top`` runs. Six cover points have no cover property yet and are listed in
+``tb_top`` runs. Four cover points have no cover property yet and are listed in
 ``dv/tests/known_issues.txt``. Every other cover point was hit.
 
 Planned tests of units not built yet
@@ -929,8 +930,8 @@ missed, or a weakness of the design or of its checks. Failing tests listed in
 Failing or not yet run tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A run of ``.ci/run`` from a clean clone (seed 1) passed every unit and top-level test but the two
-below, both listed in ``dv/tests/known_issues.txt``. It stopped in ``make coverage`` on a cover
+A run of ``.ci/run`` from a clean clone (seed 1) passed every unit and top-level test but
+``top-reset_tx_release`` and ``top-cbs``, both listed in ``dv/tests/known_issues.txt``. It stopped in ``make coverage`` on a cover
 point of the test plan that had no entry in the cover point map, which is now listed, and
 ``make formal`` and ``make mutants`` were then run on the same tree and passed.
 
@@ -940,6 +941,13 @@ point of the test plan that had no entry in the cover point map, which is now li
   drops it from 130.0 ns, within the 10 ns the reset takes to end. The test fails because the
   model held no copy of one 64-byte frame that the enable sweep saved at 518.9 us, so trunk 13's
   frame and octet counters read one frame above the model. Which side is wrong is not yet known.
+* ``top-gates`` (seed 1) fails because the reference model does not yet follow the new fit check
+  for an express class on a port with preemption active (interface specification, "Fit check and
+  hold"). On trunk 12 the model takes express frame 473 as offered with the start allowance alone,
+  so it calls the frame's start at 2,422.207 us 39.7 us late and the preemptable mPacket that ended
+  at 2,422.111 us uncut at byte 60. The switch held the frame back by the new rule. The test passed
+  before the change, and the window and shapers, the other scheduler changes of that run, were
+  shown cycle-equivalent to the old ones.
 * ``top-cbs`` (to its end at 4.1 ms) measured 100.081 and 250.359 Mb/s for the classes reserved
   100 and 250 Mb/s, within the 1 % of the test, and fails on disagreements with the model: starts
   without credit and ``CBS_CREDIT`` reads above the model's bound, the switch's credit always the
@@ -978,6 +986,21 @@ Scheduled traffic and shapers
   the model's bound for class 5 after the backlog of the first phase. A send window 10 ns shorter
   per frame would give every start credit, and 7.5 ns would not, while the rates stay within
   0.2 % of the reserved ones.
+* An express frame on a port with preemption active could overrun its gate close while it waited
+  for a preemptable mPacket to reach a cut, because the fit check allowed it only the start
+  allowance before its first byte. That wait can reach ``143 + 64 * addFragSize`` byte times, so
+  the interface specification ("Fit check and hold") now gives such an express class the hold lead
+  in place of the allowance, and the fit check follows it. ``unit-gate`` checks the rule on a 3 us
+  window at ``addFragSize`` 0 and 1 and without preemption, and the case fails on the design before
+  the change (a 100-byte frame taken 1,612 ns into the window, where 464 ns are allowed). The
+  reference model still applies the start allowance to express frames, so ``top-gates`` now
+  fails (see above). ``top-gate_spur`` and ``top-gate_cases`` passed on the new rule, and
+  ``top-cbs`` and ``top-preempt_corners`` have not been run on it.
+* Two more waits are not covered by the fit check. This was found by reading the specification,
+  and no test drives either. A verify or respond that is due goes ahead of an express frame and
+  adds up to 84 byte times, and a preemptable frame whose gate closes at a SetGateStates event is
+  fitted as a whole, although express frames can preempt it and push its last fragment past the
+  close. Both can count ``TX_OVERRUN``.
 * The fit check looks at the next four gate events only, so a class that stays open across more
   than four short entries is held back more than it needs to be.
 * The gate window runs dry when five or more entries in a row are each shorter than the walker's
@@ -1033,10 +1056,14 @@ Timing and synthesis
 * After placement the packet buffer's write enable reached 24 macros across about 400 um with only
   0.21 ns of slack (``make pnr``, before clock tree and routing). Every bank now registers its own
   copy of the access, but the layout build has not been rerun to confirm the gain.
-* Two scheduler paths are doubtful at 400 MHz on ASAP7, by a count of about 22 to 26 gate levels,
-  and have not been timed by synthesis. They are the countdown of each gate window slot (a 34-bit
-  subtract ahead of the shift, swap and append muxes) and a shaper's credit step (a 21-bit add
-  ahead of the signed limit compares and their muxes).
+* The countdown of each gate window slot and a shaper's credit step were restructured to fit the
+  budget (microarchitecture, "Scheduler and egress reader"), and are now about 12 to 14 and 11 to
+  13 gate levels by a count, not by synthesis. Every slot picks a distance that was counted down
+  ahead, and a shaper picks among candidate sums whose limits are tested against margins kept
+  beside its registers. The new window and shaper were run in lockstep with the old ones, bound
+  beside them in ``unit-gate`` (2.4 million cycles on each of two ports), and the shapers also
+  under random slope, limit and enable writes (8 million cycles with both limits reached often).
+  No slot, credit or output ever differed. That comparison is not part of the tree.
 * Two more paths are estimated over the budget of 12 to 14 gate levels by a count, not by
   synthesis. FRER stage 2 into ``ev_valid`` has the sequence distance compare, the case decode,
   the 32-bit lost mask and its OR, about 15 to 17 levels, with the history shift in the same
@@ -1073,10 +1100,9 @@ Coverage and CI
   with the cover properties alone (see "Code coverage"). Seven RTL files have no line data, the
   top level ``icn_switch`` among them, and ``make coverage`` passes on them only because
   ``coverage-top`` and ``coverage-files`` are listed known issues.
-* Six cover points have no cover property or counting log line yet. They are the class 7 frame
+* Four cover points have no cover property or counting log line yet. They are the class 7 frame
   enqueued during a spur's gap, the request on the last nibble of a frame, the receive reset before
-  a fragment's end enters the FIFO, the 40 ns window shorter than a frame, the SetAndHoldMAC close
-  70 us after the window opens, and the copy refused at admission while the other path's copy
+  a fragment's end enters the FIFO, and the copy refused at admission while the other path's copy
   passes.
 * The CI run misses its aim of about 30 minutes. From a clean clone on an otherwise idle machine
   with 8 cores, ``make lint elab test coverage`` took 4,404 s (lint, elaboration and the build of
