@@ -171,7 +171,8 @@ Test                 What it checks
 ``unit-gate``        the gate engine against the bench's own model of the list arithmetic: 64
                      entries of 40 ns after reset, swaps in mid-cycle, every refused change, time
                      steps back and forward, hold lead and hold at swaps, fit check cases with a
-                     frame that never fits, the R-TAG allowance, ``TX_OVERRUN``, shaper credit
+                     frame that never fits, the R-TAG allowance, the hold lead of an express class
+                     under preemption at ``addFragSize`` 0 and 1, ``TX_OVERRUN``, shaper credit
                      (with a last frame dequeued before its preamble), a second boundary, far
                      events that the walker appends behind a burst of short entries
 ``unit-merge``       a spur and a trunk port with a link partner model: every mPacket compared
@@ -1050,6 +1051,20 @@ Scheduled traffic and shapers
   the model's bound for class 5 after the backlog of the first phase. A send window 10 ns shorter
   per frame would give every start credit, and 7.5 ns would not, while the rates stay within
   0.2 % of the reserved ones.
+* An express frame on a port with preemption active could overrun its gate close while it waited
+  for a preemptable mPacket to reach a cut, because the fit check allowed it only the start
+  allowance before its first byte. That wait can reach ``143 + 64 * addFragSize`` byte times, so
+  the interface specification ("Fit check and hold") now gives such an express class the hold lead
+  in place of the allowance, and the fit check follows it. ``unit-gate`` checks the rule on a 3 us
+  window at ``addFragSize`` 0 and 1 and without preemption, and the case fails on the design before
+  the change (a 100-byte frame taken 1,612 ns into the window, where 464 ns are allowed). The
+  reference model follows the rule too, and takes the choice of such an express frame as up to
+  the hold lead before its start.
+* Two more waits are not covered by the fit check. This was found by reading the specification,
+  and no test drives either. A verify or respond that is due goes ahead of an express frame and
+  adds up to 84 byte times, and a preemptable frame whose gate closes at a SetGateStates event is
+  fitted as a whole, although express frames can preempt it and push its last fragment past the
+  close. Both can count ``TX_OVERRUN``.
 * The fit check looks at the next four gate events only, so a class that stays open across more
   than four short entries is held back more than it needs to be.
 * The gate window runs dry when five or more entries in a row are each shorter than the walker's
@@ -1102,16 +1117,6 @@ Timing and synthesis
 * After placement the packet buffer's write enable reached 24 macros across about 400 um with only
   0.21 ns of slack (``make pnr``, before clock tree and routing). Every bank now registers its own
   copy of the access, but the layout build has not been rerun to confirm the gain.
-* Each of the 14 core units that ``make synth-units`` times alone meets 2.5 ns at the slow
-  corner, so no unit has negative slack. These are unit-level figures, with an ideal clock, no placement, no
-  wires and 30% of the cycle outside every unit port (see the synthesis README, "Unit timing"),
-  and they do not stand in for the full-size figure. The tightest unit is ``icn_fe`` at
-  +0.40 ns, on a path from ``ev_valid[18]`` straight through to ``ev_ready[28]``. The tightest
-  register to register path is in ``icn_sched`` at +1.10 ns, from ``wire_pre_act_q`` through
-  25 cells to the credit fraction ``u_cbs.cbs_frac_q[56]``.
-* The paths that a gate count had put over the budget meet the cycle when timed in their unit.
-
-  ================================  ==========================================================
   Path                              Worst slack in its unit (``make synth-units``)
   ================================  ==========================================================
   Gate window slot countdown        ``icn_sched_window``, +1.64 ns into ``wlk_left_lo_q`` (17
@@ -1129,7 +1134,26 @@ Timing and synthesis
                                     cells); the unit's worst is +0.61 ns from ``busy_queue`` to
                                     ``flush_issue``
   ================================  ==========================================================
+=======
+* The countdown of each gate window slot and a shaper's credit step were restructured to fit the
+  budget (microarchitecture, "Scheduler and egress reader"), and are now about 12 to 14 and 11 to
+  13 gate levels by a count, not by synthesis. Every slot picks a distance that was counted down
+  ahead, and a shaper picks among candidate sums whose limits are tested against margins kept
+  beside its registers. The new window and shaper were run in lockstep with the old ones, bound
+  beside them in ``unit-gate`` (2.4 million cycles on each of two ports), and the shapers also
+  under random slope, limit and enable writes (8 million cycles with both limits reached often).
+  No slot, credit or output ever differed. That comparison is not part of the tree. The unit
+  timing figures below were taken on the design before this change.
+* Each of the 14 core units that ``make synth-units`` times alone meets 2.5 ns at the slow
+  corner, so no unit has negative slack. These are unit-level figures, with an ideal clock, no placement, no
+  wires and 30% of the cycle outside every unit port (see the synthesis README, "Unit timing"),
+  and they do not stand in for the full-size figure. The tightest unit is ``icn_fe`` at
+  +0.40 ns, on a path from ``ev_valid[18]`` straight through to ``ev_ready[28]``. The tightest
+  register to register path is in ``icn_sched`` at +1.10 ns, from ``wire_pre_act_q`` through
+  25 cells to the credit fraction ``u_cbs.cbs_frac_q[56]``.
+* The paths that a gate count had put over the budget meet the cycle when timed in their unit.
 
+  ================================  ===================================================
 Checkers and models
 ~~~~~~~~~~~~~~~~~~~
 
@@ -1166,8 +1190,6 @@ Coverage and CI
   hold only instances and continuous assignments and have no line data, and ``make coverage``
   passes on them only because ``coverage-files`` is a listed known issue. Toggle coverage, which
   would measure them, is not run.
-* Two cover points have no cover property or counting log line yet, the 40 ns window shorter than
-  a frame and the SetAndHoldMAC close 70 us after the window opens.
 * The request on the last nibble of a frame is not counted on seed 1. It cuts nothing, so the
   testbench can place it only through the bounds of the request delay, and those were 605 ns
   wide in ``top-blocking`` and 800 ns in ``top-preempt_corners``, against a nibble of 400 ns.

@@ -13,6 +13,8 @@ module icn_sched_window_sva (
     input logic [33:0] d5,
     input logic        wlk_append,
     input logic [ 2:0] nxt_free,
+    input logic [ 5:0] append_at,
+    input logic        cmt_apply,
     input logic        win_shift,
     input logic        due1,
     input logic        pending,
@@ -44,6 +46,18 @@ module icn_sched_window_sva (
   // the walker only appends where there is room
   a_append_has_room :
   assert property (@(posedge clk) disable iff (!rst_n) wlk_append |-> nxt_free != 3'd6);
+
+  // the append slot taken from the valid bits is the first slot left free by the shift and the
+  // drop, because an append never meets a commit
+  a_append_no_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) !(wlk_append && cmt_apply));
+
+  a_append_first_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wlk_append |-> append_at == (6'd1 << nxt_free));
+
+  a_append_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !wlk_append |-> append_at == 6'd0);
 
   // a shift is due
   a_shift_due :
@@ -81,6 +95,8 @@ bind icn_sched_window icn_sched_window_sva u_icn_sched_window_sva (
     .d5            (sl_d_q[5]),
     .wlk_append    (wlk_append),
     .nxt_free      (nxt_free),
+    .append_at     ({upd_app[5], upd_app[4], upd_app[3], upd_app[2], upd_app[1], upd_app[0]}),
+    .cmt_apply     (cmt_apply),
     .win_shift     (win_shift),
     .due1          (sl_due_q[1]),
     .pending       (eng_pending_q),
@@ -100,7 +116,12 @@ module icn_sched_window_cover (
     input logic [ 5:0] head,
     input logic [29:0] interval,
     input logic [ 7:0] gates,
-    input logic [ 7:0] next_gates
+    input logic [ 7:0] next_gates,
+    input logic        shift,
+    input logic [29:0] next_interval,
+    input logic        after_valid,
+    input logic [ 1:0] after_op,
+    input logic [ 7:0] after_gates
 );
   // Gates of the entry before the one in force
   logic [5:0] head_q;
@@ -114,14 +135,25 @@ module icn_sched_window_cover (
   c_gate_closed_by_40ns :
   cover property (@(posedge clk) disable iff (!rst_n)
       valid && interval == 30'd40 && |(before_gates & next_gates & ~gates));
+
+  // a window of 70 us opening, closed by the SetAndHoldMAC entry after it
+  c_gate_hold_70us :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      valid && shift && next_interval == 30'd70_000 && after_valid && after_op == 2'd1 &&
+      |(~gates & next_gates & ~after_gates));
 endmodule
 
 bind icn_sched_window icn_sched_window_cover u_cover (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .valid     (sl_v_q[0] && sl_v_q[1] && eng_running_q),
-    .head      (sl_idx_q[0]),
-    .interval  (sl_ivl_q[0]),
-    .gates     (sl_gates_q[0]),
-    .next_gates(sl_gates_q[1])
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .valid        (sl_v_q[0] && sl_v_q[1] && eng_running_q),
+    .head         (sl_idx_q[0]),
+    .interval     (sl_ivl_q[0]),
+    .gates        (sl_gates_q[0]),
+    .next_gates   (sl_gates_q[1]),
+    .shift        (win_shift),
+    .next_interval(sl_ivl_q[1]),
+    .after_valid  (sl_v_q[2]),
+    .after_op     (sl_op_q[2]),
+    .after_gates  (sl_gates_q[2])
 );
