@@ -1,6 +1,9 @@
 // Bound checks of the merge sublayer: byte pulls, fragment rules, hold, delimiters and counts
 
-module icn_mac_merge_sva (
+module icn_mac_merge_sva #(
+    parameter DATA_W = 4,
+    parameter PTR_W  = 3
+) (
     input logic clk,
     input logic rst_n,
     input logic port_down,
@@ -26,6 +29,16 @@ module icn_mac_merge_sva (
     input logic       cdc_in_valid,
     input logic [7:0] cdc_in_data,
     input logic       cdc_in_last,
+
+    // transmit FIFO write half and the wire window
+    input logic              fifo_in_reset,
+    input logic              fifo_wr_en,
+    input logic [DATA_W+1:0] fifo_wr_data,
+    input logic [ PTR_W-1:0] fifo_wr_index,
+    input logic              fifo_vis_valid,
+    input logic [ PTR_W-1:0] fifo_vis_index,
+    input logic              tx_active,
+    input logic              tx_pre,
 
     // merge state
     input logic [1:0] cfg_mm_add_frag_size,
@@ -141,7 +154,13 @@ module icn_mac_merge_sva (
 
   // An express frame waiting takes the first legal point too
   a_express_cuts :
-  assert property (@(posedge clk) disable iff (!rst_n) e_valid && legal_point |-> !p_data_take);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      e_valid && !e_draining && legal_point |-> !p_data_take);
+
+  // Only hold or a waiting express frame cuts, never the bytes of a drained one
+  a_cut_has_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut_take |-> mm_hold_q || (e_valid && !e_draining));
 
   // An express frame offered or in its reader goes before any preemptable mPacket
   a_express_first :
@@ -186,13 +205,81 @@ module icn_mac_merge_sva (
   a_one_vr_start :
   assert property (@(posedge clk) disable iff (!rst_n) !(respond_start && verify_start));
 
+  // Wire window
+  // Our own copy of every FIFO entry's tx_en and mPacket kind, taken from the codec's writes
+  // and the delimiter of each start. The window must show the entry last popped as the write
+  // half sees it, a reader's frame only, and nothing while the FIFO is in reset.
+  localparam DEPTH = 1 << PTR_W;
+
+  logic [DEPTH-1:0] ghost_en_q;
+  logic [DEPTH-1:0] ghost_vr_q;
+  logic [DEPTH-1:0] ghost_pre_q;
+  logic             writing_vr_q;
+  logic             writing_pre_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ghost_en_q    <= '0;
+      ghost_vr_q    <= '0;
+      ghost_pre_q   <= '0;
+      writing_vr_q  <= 1'b0;
+      writing_pre_q <= 1'b0;
+    end else begin
+      if (start) begin
+        writing_vr_q  <= start_vr;
+        writing_pre_q <= start_s || start_c;
+      end
+      if (fifo_wr_en) begin
+        ghost_en_q[fifo_wr_index]  <= fifo_wr_data[DATA_W];
+        ghost_vr_q[fifo_wr_index]  <= writing_vr_q;
+        ghost_pre_q[fifo_wr_index] <= writing_pre_q;
+      end
+    end
+  end
+
+  // entry last popped
+  wire [PTR_W-1:0] last_popped = fifo_vis_index - PTR_W'(1);
+  logic            popped_en_q;
+  logic            popped_frame_q;
+  logic            popped_pre_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      popped_en_q    <= 1'b0;
+      popped_frame_q <= 1'b0;
+      popped_pre_q   <= 1'b0;
+    end else if (fifo_in_reset) begin
+      popped_en_q    <= 1'b0;
+      popped_frame_q <= 1'b0;
+      popped_pre_q   <= 1'b0;
+    end else if (fifo_vis_valid) begin
+      popped_en_q    <= ghost_en_q[last_popped];
+      popped_frame_q <= ghost_en_q[last_popped] && !ghost_vr_q[last_popped];
+      popped_pre_q   <= ghost_en_q[last_popped] && !ghost_vr_q[last_popped] &&
+          ghost_pre_q[last_popped];
+    end
+  end
+
+  a_wire_active_has_en :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_active |-> popped_en_q);
+
+  a_wire_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_active == popped_frame_q && tx_pre == popped_pre_q);
+
+  a_wire_low_in_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_in_reset |=> !tx_active);
+
   // Receive: no burst starts while the held trailer is still being passed
   a_rx_no_sof_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n) rx_flushing |-> !rx_sof);
 
 endmodule
 
-bind icn_mac_merge icn_mac_merge_sva u_sva (
+bind icn_mac_merge icn_mac_merge_sva #(
+    .DATA_W(DATA_W),
+    .PTR_W (PTR_W)
+) u_sva (
     .pkt_valid    (pkt_valid),
     .pkt_ready    (pkt_ready),
     .pkt_smd      (pkt_smd),

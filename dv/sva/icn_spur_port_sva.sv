@@ -35,7 +35,7 @@ module icn_spur_port_sva (
     input logic [10:0] ptx_len,
     input logic        ptx_hold,
     input logic        sts_ptx_open,
-    input logic        sts_tx_pre,
+    input logic        tx_busy_pre,
     input logic        sts_mm_active,
 
     // fragment stream
@@ -207,7 +207,7 @@ module icn_spur_port_sva (
   // Only a preemptable mPacket on the line lets the express path open early
   a_tx_open_codec_idle :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
-      sts_tx_open |-> !$past(tx_busy) || $past(sts_tx_pre && sts_mm_active));
+      sts_tx_open |-> !$past(tx_busy) || $past(tx_busy_pre && sts_mm_active));
 
   a_ptx_open_codec_idle :
   assert property (@(posedge clk_core) disable iff (!rst_core_n)
@@ -248,6 +248,7 @@ bind icn_spur_port icn_spur_port_sva u_sva (
                                              u_rx_line.line_dv_prev_q)),
     .tx_hold(u_tx_fcs.gen_lost_tail),
     .ptx_hold(u_ptx_fcs.gen_lost_tail),
+    .tx_busy_pre(tx_busy && u_merge.cur_pre),
     .*
 );
 

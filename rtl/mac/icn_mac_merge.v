@@ -38,6 +38,9 @@ module icn_mac_merge #(
     input  wire [   PTR_W:0] fifo_level,
     output wire              fifo_wr_en,
     output wire [DATA_W+1:0] fifo_wr_data,
+    input  wire [ PTR_W-1:0] fifo_wr_index,
+    input  wire              fifo_vis_valid,
+    input  wire [ PTR_W-1:0] fifo_vis_index,
     input  wire              underrun,
 
     // watchdog
@@ -183,6 +186,7 @@ module icn_mac_merge #(
   wire        p_open;
   wire        cur_pre;
   wire        cur_pmac;
+  wire        cur_vr;
   wire        vr_waiting;
   wire        e_wait;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -229,6 +233,7 @@ module icn_mac_merge #(
       .p_open         (p_open),
       .cur_pre        (cur_pre),
       .cur_pmac       (cur_pmac),
+      .cur_vr         (cur_vr),
       .vr_waiting     (vr_waiting),
       .ev_frame       (ev_tx_frame),
       .ev_octets      (ev_tx_octets),
@@ -302,8 +307,44 @@ module icn_mac_merge #(
   assign ptx_open = mm_active && p_idle && !p_open && !p_draining && !mm_hold_q && e_idle &&
       !e_draining && !vr_waiting && cdc_gap_open && !e_wait;
 
-  assign tx_active = tx_busy;
-  assign tx_pre    = tx_busy && cur_pre;
+  // Frame on the wire
+  // tx_busy follows the codec's writes, which run up to IN_FLIGHT entries ahead of the line, so
+  // the shapers take their window from the pops instead. Each entry written gets a frame bit
+  // (tx_en of a reader's mPacket, never of a verify or respond) and a preemptable bit at its
+  // FIFO index, and we show the bits of the entry last popped as the write half sees it.
+  localparam DEPTH = 1 << PTR_W;
+
+  reg  [DEPTH-1:0] mm_wire_frame_q;
+  reg  [DEPTH-1:0] mm_wire_pre_q;
+  reg              mm_wire_active_q;
+  reg              mm_wire_pre_active_q;
+  wire [PTR_W-1:0] mm_wire_pop_index = fifo_vis_index - {{(PTR_W - 1) {1'b0}}, 1'b1};
+  wire             mm_wire_pop_frame = mm_wire_frame_q[mm_wire_pop_index];
+  wire             mm_wire_pop_pre = mm_wire_pre_q[mm_wire_pop_index];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mm_wire_frame_q      <= {DEPTH{1'b0}};
+      mm_wire_pre_q        <= {DEPTH{1'b0}};
+      mm_wire_active_q     <= 1'b0;
+      mm_wire_pre_active_q <= 1'b0;
+    end else begin
+      if (fifo_wr_en) begin
+        mm_wire_frame_q[fifo_wr_index] <= fifo_wr_data[DATA_W] && !cur_vr;
+        mm_wire_pre_q[fifo_wr_index]   <= cur_pre;
+      end
+      if (fifo_in_reset) begin
+        mm_wire_active_q     <= 1'b0;
+        mm_wire_pre_active_q <= 1'b0;
+      end else if (fifo_vis_valid) begin
+        mm_wire_active_q     <= mm_wire_pop_frame;
+        mm_wire_pre_active_q <= mm_wire_pop_frame && mm_wire_pop_pre;
+      end
+    end
+  end
+
+  assign tx_active = mm_wire_active_q;
+  assign tx_pre    = mm_wire_pre_active_q;
   assign tx_pmac   = cur_pmac;
   assign mm_hold   = mm_hold_q;
 

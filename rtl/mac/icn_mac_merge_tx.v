@@ -55,6 +55,7 @@ module icn_mac_merge_tx (
     output wire p_open,
     output wire cur_pre,
     output wire cur_pmac,
+    output wire cur_vr,
     output wire vr_waiting,
 
     // events
@@ -203,7 +204,8 @@ module icn_mac_merge_tx (
   wire [31:0] mtx_mcrc = ~mtx_crc_q ^ ICN_MCRC_XOR;
   wire        mtx_cut_legal = !mtx_p_express_q && (mtx_frag_need_q == 8'd0) &&
       (mtx_p_left_q[10:6] != 5'd0);
-  wire        mtx_cut = (mtx_feed_q == FEED_P) && mtx_cut_legal && (e_valid || hold);
+  // The bytes of an underrun express frame that the intake drains are no reason to cut.
+  wire        mtx_cut = (mtx_feed_q == FEED_P) && mtx_cut_legal && (sel_e || hold);
 
   reg  [ 7:0] frag_count_byte;
   always @(*) begin
@@ -424,6 +426,7 @@ module icn_mac_merge_tx (
   assign p_open     = mtx_p_touched;
   assign cur_pre    = (mtx_kind_q == KIND_P) && !mtx_p_express_q;
   assign cur_pmac   = (mtx_kind_q == KIND_P);
+  assign cur_vr     = (mtx_kind_q == KIND_VR);
   assign vr_waiting = (respond_req || verify_req) && sel_vr_ok;
 
 endmodule
