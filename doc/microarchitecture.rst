@@ -399,6 +399,28 @@ the merge sublayer's own register), so a scheduler that takes longer to offer mu
 settle count (``EXPRESS_SETTLE``) with it. On a trunk the path opens at the start of the gap,
 so the wait costs nothing there, and on a spur it adds 20 ns to a gap of 9.6 us.
 
+A running preemptable fragment is cut at its next legal point for hold or for an express frame
+at the eMAC intake that may be sent. The rest of an express frame that underran is only drained
+by the intake and is no reason to cut. With the settle rule above no fragment can start while the
+intake drains, so this case is kept out by the cut rule and by the bound checker, not by a test.
+
+``sts_tx_active`` and ``sts_tx_pre`` follow the pops of the transmit FIFO, not the codec. The
+codec runs up to four entries ahead of the line half, so its busy state (``tx_busy``, which the
+spur watchdog and the early express open still use) ends several line clocks before the last
+FCS entry leaves, which is 1.6 us on a spur. The merge sublayer therefore keeps two bits per
+FIFO entry in the core domain, written with the entry at the write pointer: a frame bit, which
+is ``tx_en`` of a reader's mPacket and 0 for every entry of a verify or respond, and a
+preemptable bit. Each time the write half reports a pop (``wr_vis_valid``), the bits of the
+entry just before ``wr_vis_ptr`` are registered as the two outputs, and a FIFO reset clears
+them. The window therefore opens and closes about four core cycles after the first preamble
+entry and the first gap entry leave the FIFO, and its length matches the wire time to a core
+cycle. Because the FIFO never holds more than four entries, an entry's bits are not overwritten
+before its pop is seen.
+
+On a trunk the express path opens as the gap starts, so the scheduler can take the next frame
+while the last bytes of the previous one are still on the wire. That is harmless because the
+scheduler latches the class on the wire at the rise of ``sts_tx_active``.
+
 A transmit FIFO reset takes ``tx_en`` low at once, but the reset and the FIFO handshake can
 end well before a whole gap has passed (a 2 us reset on a spur is back after about 5.4 us, and
 the gap is 9.6 us). The codec therefore times 12 byte times in core cycles from the cycle it

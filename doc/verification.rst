@@ -171,11 +171,16 @@ Test                 What it checks
                      wait for the wire, and two express frames in a row, whose reader needs 30
                      cycles to start, ahead of a continuation and of a new preemptable frame.
                      No preemptable mPacket may start while an express frame has waited more
-                     than 4 cycles at its reader
+                     than 4 cycles at its reader. The shaper window is checked against the pins
+                     as in ``unit-spur_mac``, with no window for verify and respond
 ``unit-spur_mac``    the spur port with the merge sublayer disabled: codec, FCS, guards, resets,
-                     a transmit reset released while the transmit clock is stopped
+                     a transmit reset released while the transmit clock is stopped, and the
+                     shaper window of every burst (``sts_tx_active`` from the first preamble lane
+                     to the last FCS lane on the pins, at most 15 ns late at either end and
+                     within 5 ns of the burst's length), after an idle line and back to back
 ``unit-trunk_mac``   the trunk port with the merge sublayer disabled: codec, FCS, resets, a
-                     transmit reset released while the transmit clock is stopped
+                     transmit reset released while the transmit clock is stopped, and the shaper
+                     window as in ``unit-spur_mac``
 ``unit-bqm``         29 clients, arbiter bounds under a storm, allocator, queues, reference counts,
                      flush, admission with ``QUEUE_MAX_SDU``, head lengths
 ``unit-bqm_pick``    the registered pick under hold patterns of one to three cycles in four and a

@@ -29,5 +29,6 @@ rtl/mac/icn_trunk_port.v
 dv/sva/icn_spur_port_sva.sv
 dv/sva/icn_trunk_port_sva.sv
 dv/sva/icn_mac_merge_sva.sv
+dv/unit/merge/wire_window_check.sv
 dv/unit/merge/merge_env.sv
 dv/unit/merge/tb_merge.sv

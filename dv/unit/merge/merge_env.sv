@@ -153,6 +153,7 @@ module merge_env #(
   wire           mon_start;
   wire  [   7:0] mon_smd;
   wire           mon_start_e;
+  wire           mon_tx_in_reset;
 
   if (SPUR) begin : g_spur
     /* verilator lint_off PINCONNECTEMPTY */
@@ -242,6 +243,7 @@ module merge_env #(
     assign mon_start   = dut.u_merge.pkt_valid && dut.u_merge.pkt_ready;
     assign mon_smd     = dut.u_merge.pkt_smd;
     assign mon_start_e = dut.u_merge.u_tx.sel_e;
+    assign mon_tx_in_reset = dut.txf_wr_in_reset;
   end else begin : g_trunk
     /* verilator lint_off PINCONNECTEMPTY */
     icn_trunk_port #(
@@ -324,7 +326,25 @@ module merge_env #(
     assign mon_start   = dut.u_merge.pkt_valid && dut.u_merge.pkt_ready;
     assign mon_smd     = dut.u_merge.pkt_smd;
     assign mon_start_e = dut.u_merge.u_tx.sel_e;
+    assign mon_tx_in_reset = dut.txf_wr_in_reset;
   end
+
+  // Shaper window against the pins
+  wire_window_check #(
+      .W      (W),
+      .LINE_NS(LINE_NS),
+      .NAME   (NAME)
+  ) u_window (
+      .clk_core   (clk_core),
+      .enable     (rst_core_n && init_done),
+      .tx_clk     (tx_clk),
+      .tx_en      (tx_en),
+      .tx_er      (tx_er),
+      .txd        (txd),
+      .tx_in_reset(mon_tx_in_reset),
+      .tx_active  (sts_tx_active),
+      .tx_pre     (sts_tx_pre)
+  );
 
   // The millisecond tick is sped up to TICK_NS so that verification runs in simulation time
   initial begin
@@ -1713,6 +1733,10 @@ module merge_env #(
     note("transmit disable checked");
     mib_check("all counter events");
     note($sformatf("%0d express frames, %0d fragments on the line", sb_express, sb_fragments));
+    note($sformatf("shaper window: %s", u_window.summary()));
+    if (u_window.n_express == 0 || u_window.n_pre == 0 || u_window.n_vr == 0 ||
+        u_window.n_after_idle == 0 || u_window.n_back_to_back == 0)
+      fail("shaper window not checked for every kind of mPacket, after an idle line and back to back");
     done = 1'b1;
   endtask
 

@@ -241,10 +241,8 @@ module tb_spur_mac;
   endfunction
 
   // ---------------------------------------------------------------------------------------
-  // Merge sublayer disabled: the preemptable paths stay idle, and every burst on the line is
-  // an mPacket the port reports as active
-
-  bit tx_active_seen = 1'b0;
+  // Merge sublayer disabled: the preemptable paths stay idle, and the shaper window of every
+  // burst on the line is checked against the pins
 
   always @(posedge clk_core) begin
     if (rst_core_n && init_done) begin
@@ -253,14 +251,23 @@ module tb_spur_mac;
         fail("merge status with the merge sublayer disabled");
       if (sts_mm_status != 3'd0) fail("verify status not unknown while disabled");
     end
-    if (sts_tx_active) tx_active_seen = 1'b1;
   end
 
-  always @(posedge mii_tx_en) begin
-    if (init_done && !tx_active_seen) fail("burst on the line without sts_tx_active");
-  end
-
-  always @(negedge mii_tx_en) tx_active_seen = 1'b0;
+  wire_window_check #(
+      .W      (4),
+      .LINE_NS(2.0 * TX_HALF),
+      .NAME   ("spur")
+  ) u_window (
+      .clk_core   (clk_core),
+      .enable     (rst_core_n && init_done),
+      .tx_clk     (mii_tx_clk),
+      .tx_en      (mii_tx_en),
+      .tx_er      (mii_tx_er),
+      .txd        (mii_txd),
+      .tx_in_reset(dut.txf_wr_in_reset),
+      .tx_active  (sts_tx_active),
+      .tx_pre     (sts_tx_pre)
+  );
 
   // ---------------------------------------------------------------------------------------
   // CRC-32, table driven, byte at a time
@@ -1498,6 +1505,9 @@ module tb_spur_mac;
     tx_sequence(first);
     wait (rx_done);
     mib_check("all counter events");
+    $display("shaper window: %s", u_window.summary());
+    if (u_window.n_after_idle == 0 || u_window.n_back_to_back == 0)
+      fail("shaper window not checked both after an idle line and back to back");
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
