@@ -1003,16 +1003,15 @@ Frame preemption
   model alike. The fpp dissector of tshark inverts the first two bytes instead, so it calls every
   mCRC of the switch bad. Which reading of Clause 99 a real link partner follows has not been
   checked against one.
-* The merge sublayer holds the port's ``tx_active`` high for verify and respond mPackets too,
-  while the scheduler's port contract requires it low for them. The scheduler then takes a verify
-  or respond as a frame of the last express class, so that class's shaper is charged 72 byte times,
-  and a close of that class's gate during it can count ``TX_OVERRUN`` for a frame that does not
-  exist. ``tx_active`` should stay low while a verify or respond is sent. This was found by
-  reading the RTL and is not fixed.
-* A running preemptable fragment is cut for any valid byte at the eMAC intake, including the
-  bytes of an underrun express frame that the intake only drains. The preemptable frame then costs
-  one needless fragment. The cut should ignore the intake while it drains. This was found by
-  reading the RTL and is not fixed.
+* The port's ``sts_tx_active`` now stays low while a verify or respond is sent, so the scheduler
+  sees no frame of the last express class during it. ``unit-merge`` checks that no verify or
+  respond on the pins has a window (207 at seed 1, spur and trunk together). On the earlier design
+  this check fails at the first verify on the spur when it is run with the timing limits widened
+  so that it is the only check that applies.
+* A running preemptable fragment is no longer cut for the bytes of an underrun express frame that
+  the eMAC intake only drains. No test reaches this case, because with the settle rule of the
+  express path (microarchitecture, "Express and preemptable paths") no fragment can start while
+  the intake drains. Only the bound checker's ``a_cut_has_reason`` guards it.
 * A frame that is already in the pMAC's intake when preemption stops being active is sent with an
   SFD. Its transmit timestamp takes its kind from the MAC that started the mPacket, which
   ``unit-ts`` checks on every lane, but no top-level test stops preemption under timestamped
