@@ -934,10 +934,12 @@ missed, or a weakness of the design or of its checks. Failing tests listed in
 Failing or not yet run tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A run of ``.ci/run`` from a clean clone (seed 1) passed every unit and top-level test but the two
-below, both listed in ``dv/tests/known_issues.txt``. It stopped in ``make coverage`` on a cover
-point of the test plan that had no entry in the cover point map, which is now listed, and
-``make formal`` and ``make mutants`` were then run on the same tree and passed.
+A run of ``.ci/run`` from a clean clone (seed 1) passed every unit and top-level test but
+``top-reset_tx_release`` below and ``top-cbs``, both listed in ``dv/tests/known_issues.txt`` at
+the time. ``top-cbs`` passes since the fix of the shaper window (see "Scheduled traffic and
+shapers"). The run stopped in ``make coverage`` on a cover point of the test plan that had no
+entry in the cover point map, which is now listed, and ``make formal`` and ``make mutants`` were
+then run on the same tree and passed.
 
 * ``top-reset_tx_release`` meets the transmit reset rule of the interface specification
   ("Resets"). Over 140 trials on trunk 13 a ``PORT_CTRL`` enable saves the frame up to 134.4 ns
@@ -945,10 +947,7 @@ point of the test plan that had no entry in the cover point map, which is now li
   drops it from 130.0 ns, within the 10 ns the reset takes to end. The test fails because the
   model held no copy of one 64-byte frame that the enable sweep saved at 518.9 us, so trunk 13's
   frame and octet counters read one frame above the model. Which side is wrong is not yet known.
-* ``top-cbs`` (to its end at 4.1 ms) measured 100.081 and 250.359 Mb/s for the classes reserved
-  100 and 250 Mb/s, within the 1 % of the test, and fails on disagreements with the model: starts
-  without credit and ``CBS_CREDIT`` reads above the model's bound, the switch's credit always the
-  higher. This is the shaper fault under "Scheduled traffic and shapers" below.
+
 Forwarding, buffers and streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -972,17 +971,18 @@ Forwarding, buffers and streams
 Scheduled traffic and shapers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The credit-based shaper lets a backlogged class start slightly early. In ``top-cbs`` the
-  backlogged class 4 frames of 679 bytes on the wire start 21.690 us apart where 21.728 us are
-  needed, so class 4 loses about 9.5 bits of credit a frame and reaches -956 bits at 2.62 ms.
-  Integrating the credit table of the interface specification over the egress capture, with each
-  queue holding a frame from the frame's ingress end, puts the credit of class 4 below 0 at 106 of
-  its starts and of class 5 at 47. Class 5 pairs under the gate list start about 9.4 ns early in
-  the same way, and after a frame that hit the low limit the credit reads about 2.7 bits above the
-  model, as if the send window ended early, and the credit-limits phase starts about 216 bits above
-  the model's bound for class 5 after the backlog of the first phase. A send window 10 ns shorter
-  per frame would give every start credit, and 7.5 ns would not, while the rates stay within
-  0.2 % of the reserved ones.
+* The shaper's send window used to end up to four line clocks before the frame left the line,
+  because the port took it from the transmit codec, which writes ahead of the line half of the
+  FIFO. A backlogged class then started slightly early, and ``top-cbs`` failed on starts without
+  credit and on ``CBS_CREDIT`` reads above the model. The port now takes the window from the FIFO
+  pops (microarchitecture, "Express and preemptable paths"). ``unit-spur_mac``,
+  ``unit-trunk_mac`` and ``unit-merge`` check every window against the transmit pins, at most
+  15 ns late at either end and within 5 ns of the burst's length, after an idle line and back to
+  back. These checks fail on the earlier design, whose window opened about 17 ns early on a
+  trunk and 0.8 to 0.9 us early on a spur. ``top-cbs`` (seed 1) now passes with 99.928 and
+  249.944 Mb/s for the classes reserved 100 and 250 Mb/s, and the model reports no error. The
+  window still lags the pins by about four core cycles at both ends, so a ``CBS_CREDIT`` read
+  during a frame can differ from the model by the slope over those 10 ns.
 * The fit check looks at the next four gate events only, so a class that stays open across more
   than four short entries is held back more than it needs to be.
 * The gate window runs dry when five or more entries in a row are each shorter than the walker's
