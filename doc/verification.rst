@@ -184,11 +184,16 @@ Test                 What it checks
                      wait for the wire, and two express frames in a row, whose reader needs 30
                      cycles to start, ahead of a continuation and of a new preemptable frame.
                      No preemptable mPacket may start while an express frame has waited more
-                     than 4 cycles at its reader
+                     than 4 cycles at its reader. The shaper window is checked against the pins
+                     as in ``unit-spur_mac``, with no window for verify and respond
 ``unit-spur_mac``    the spur port with the merge sublayer disabled: codec, FCS, guards, resets,
-                     a transmit reset released while the transmit clock is stopped
+                     a transmit reset released while the transmit clock is stopped, and the
+                     shaper window of every burst (``sts_tx_active`` from the first preamble lane
+                     to the last FCS lane on the pins, at most 15 ns late at either end and
+                     within 5 ns of the burst's length), after an idle line and back to back
 ``unit-trunk_mac``   the trunk port with the merge sublayer disabled: codec, FCS, resets, a
-                     transmit reset released while the transmit clock is stopped
+                     transmit reset released while the transmit clock is stopped, and the shaper
+                     window as in ``unit-spur_mac``
 ``unit-bqm``         29 clients, arbiter bounds under a storm, allocator, queues, reference counts,
                      flush, admission with ``QUEUE_MAX_SDU``, head lengths
 ``unit-bqm_pick``    the registered pick under hold patterns of one to three cycles in four and a
@@ -1009,13 +1014,8 @@ resolves early, the exact ``MM_HOLD`` count and the late gate event, ``make mode
 ``top-reset_core``, ``top-preempt_resets``, ``top-gates``, ``top-gate_cases`` and
 ``top-gate_spur``. In ``top-reset_rx_end`` both spur 2 and trunk 12 counted two frames as
 ``RX_RESET`` and received three, so the frame reset between the FIFO write and four clocks was
-received on both. The other top-level tests were not rerun with the changed model. The failing
-test left is listed in ``dv/tests/known_issues.txt``:
-
-* ``top-cbs`` (to its end at 4.1 ms) measured 100.081 and 250.359 Mb/s for the classes reserved
-  100 and 250 Mb/s, within the 1 % of the test, and fails on disagreements with the model: starts
-  without credit and ``CBS_CREDIT`` reads above the model's bound, the switch's credit always the
-  higher. This is the shaper fault under "Scheduled traffic and shapers" below.
+received on both. The other top-level tests were not rerun with the changed model.
+``top-cbs`` passes since the fix of the shaper window (see "Scheduled traffic and shapers").
 
 Forwarding, buffers and streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1040,17 +1040,18 @@ Forwarding, buffers and streams
 Scheduled traffic and shapers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The credit-based shaper lets a backlogged class start slightly early. In ``top-cbs`` the
-  backlogged class 4 frames of 679 bytes on the wire start 21.690 us apart where 21.728 us are
-  needed, so class 4 loses about 9.5 bits of credit a frame and reaches -956 bits at 2.62 ms.
-  Integrating the credit table of the interface specification over the egress capture, with each
-  queue holding a frame from the frame's ingress end, puts the credit of class 4 below 0 at 106 of
-  its starts and of class 5 at 47. Class 5 pairs under the gate list start about 9.4 ns early in
-  the same way, and after a frame that hit the low limit the credit reads about 2.7 bits above the
-  model, as if the send window ended early, and the credit-limits phase starts about 216 bits above
-  the model's bound for class 5 after the backlog of the first phase. A send window 10 ns shorter
-  per frame would give every start credit, and 7.5 ns would not, while the rates stay within
-  0.2 % of the reserved ones.
+* The shaper's send window used to end up to four line clocks before the frame left the line,
+  because the port took it from the transmit codec, which writes ahead of the line half of the
+  FIFO. A backlogged class then started slightly early, and ``top-cbs`` failed on starts without
+  credit and on ``CBS_CREDIT`` reads above the model. The port now takes the window from the FIFO
+  pops (microarchitecture, "Express and preemptable paths"). ``unit-spur_mac``,
+  ``unit-trunk_mac`` and ``unit-merge`` check every window against the transmit pins, at most
+  15 ns late at either end and within 5 ns of the burst's length, after an idle line and back to
+  back. These checks fail on the earlier design, whose window opened about 17 ns early on a
+  trunk and 0.8 to 0.9 us early on a spur. ``top-cbs`` (seed 1) now passes with 99.928 and
+  249.944 Mb/s for the classes reserved 100 and 250 Mb/s, and the model reports no error. The
+  window still lags the pins by about four core cycles at both ends, so a ``CBS_CREDIT`` read
+  during a frame can differ from the model by the slope over those 10 ns.
 * An express frame on a port with preemption active could overrun its gate close while it waited
   for a preemptable mPacket to reach a cut, because the fit check allowed it only the start
   allowance before its first byte. That wait can reach ``143 + 64 * addFragSize`` byte times, so
@@ -1085,16 +1086,15 @@ Frame preemption
   model alike. The fpp dissector of tshark inverts the first two bytes instead, so it calls every
   mCRC of the switch bad. Which reading of Clause 99 a real link partner follows has not been
   checked against one.
-* The merge sublayer holds the port's ``tx_active`` high for verify and respond mPackets too,
-  while the scheduler's port contract requires it low for them. The scheduler then takes a verify
-  or respond as a frame of the last express class, so that class's shaper is charged 72 byte times,
-  and a close of that class's gate during it can count ``TX_OVERRUN`` for a frame that does not
-  exist. ``tx_active`` should stay low while a verify or respond is sent. This was found by
-  reading the RTL and is not fixed.
-* A running preemptable fragment is cut for any valid byte at the eMAC intake, including the
-  bytes of an underrun express frame that the intake only drains. The preemptable frame then costs
-  one needless fragment. The cut should ignore the intake while it drains. This was found by
-  reading the RTL and is not fixed.
+* The port's ``sts_tx_active`` now stays low while a verify or respond is sent, so the scheduler
+  sees no frame of the last express class during it. ``unit-merge`` checks that no verify or
+  respond on the pins has a window (207 at seed 1, spur and trunk together). On the earlier design
+  this check fails at the first verify on the spur when it is run with the timing limits widened
+  so that it is the only check that applies.
+* A running preemptable fragment is no longer cut for the bytes of an underrun express frame that
+  the eMAC intake only drains. No test reaches this case, because with the settle rule of the
+  express path (microarchitecture, "Express and preemptable paths") no fragment can start while
+  the intake drains. Only the bound checker's ``a_cut_has_reason`` guards it.
 * A frame that is already in the pMAC's intake when preemption stops being active is sent with an
   SFD. Its transmit timestamp takes its kind from the MAC that started the mPacket, which
   ``unit-ts`` checks on every lane, but no top-level test stops preemption under timestamped
