@@ -1117,14 +1117,34 @@ Timing and synthesis
 * After placement the packet buffer's write enable reached 24 macros across about 400 um with only
   0.21 ns of slack (``make pnr``, before clock tree and routing). Every bank now registers its own
   copy of the access, but the layout build has not been rerun to confirm the gain.
+* Each of the 14 core units that ``make synth-units`` times alone meets 2.5 ns at the slow
+  corner, so no unit has negative slack. These are unit-level figures, with an ideal clock, no
+  placement, no wires and 30% of the cycle outside every unit port (see the synthesis README,
+  "Unit timing"), and they do not stand in for the full-size figure. The tightest unit is
+  ``icn_fe`` at +0.40 ns, on a path from ``ev_valid[18]`` straight through to ``ev_ready[28]``.
+  The tightest register to register path is in ``icn_time`` at +1.22 ns, through 20 cells of
+  the seconds increment.
+* The countdown of each gate window slot and a shaper's credit step were restructured
+  (microarchitecture, "Scheduler and egress reader"). Every slot picks a distance that was counted
+  down ahead, and a shaper picks among candidate sums whose limits are tested against margins
+  kept beside its registers. The new window and shaper were run in lockstep with the old ones,
+  bound beside them in ``unit-gate`` (2.4 million cycles on each of two ports), and the shapers
+  also under random slope, limit and enable writes (8 million cycles with both limits reached
+  often). No slot, credit or output ever differed. That comparison is not part of the tree.
+* The paths that a gate count had put over the budget meet the cycle when timed in their unit.
+  The first two rows were measured after the restructuring, the others on the design before it,
+  whose other units are unchanged.
+
+  ================================  ==========================================================
   Path                              Worst slack in its unit (``make synth-units``)
   ================================  ==========================================================
-  Gate window slot countdown        ``icn_sched_window``, +1.64 ns into ``wlk_left_lo_q`` (17
-                                    cells); the unit's worst is +0.55 ns from ``time_step`` to
-                                    ``swap_now``
-  Shaper credit step                ``icn_sched_cbs``, +1.13 ns from ``cbs_int_q`` to
-                                    ``cbs_frac_q`` (25 cells), and +0.52 ns from the
-                                    ``cbs_send_slope`` input
+  Gate window slot countdown        ``icn_sched_window``, +1.63 ns register to register
+                                    (``cmt_x_q`` to ``cmt_carry_q``, 14 cells), and the
+                                    unit's worst is +0.69 ns from ``time_step`` to
+                                    ``commit_applied``
+  Shaper credit step                ``icn_sched_cbs``, +1.57 ns from ``cbs_carry_q`` to
+                                    ``cbs_frac_q`` (19 cells), and +0.96 ns from the
+                                    ``cbs_idle_slope`` input
   FRER stage 2 into ``ev_valid``    ``icn_frer_pipe``, +1.83 ns into ``ev_valid_q`` (12 cells);
                                     the unit's worst register path is +1.65 ns, from the state
                                     RAM to ``u_latent.lat_minus_q``
@@ -1134,26 +1154,7 @@ Timing and synthesis
                                     cells); the unit's worst is +0.61 ns from ``busy_queue`` to
                                     ``flush_issue``
   ================================  ==========================================================
-=======
-* The countdown of each gate window slot and a shaper's credit step were restructured to fit the
-  budget (microarchitecture, "Scheduler and egress reader"), and are now about 12 to 14 and 11 to
-  13 gate levels by a count, not by synthesis. Every slot picks a distance that was counted down
-  ahead, and a shaper picks among candidate sums whose limits are tested against margins kept
-  beside its registers. The new window and shaper were run in lockstep with the old ones, bound
-  beside them in ``unit-gate`` (2.4 million cycles on each of two ports), and the shapers also
-  under random slope, limit and enable writes (8 million cycles with both limits reached often).
-  No slot, credit or output ever differed. That comparison is not part of the tree. The unit
-  timing figures below were taken on the design before this change.
-* Each of the 14 core units that ``make synth-units`` times alone meets 2.5 ns at the slow
-  corner, so no unit has negative slack. These are unit-level figures, with an ideal clock, no placement, no
-  wires and 30% of the cycle outside every unit port (see the synthesis README, "Unit timing"),
-  and they do not stand in for the full-size figure. The tightest unit is ``icn_fe`` at
-  +0.40 ns, on a path from ``ev_valid[18]`` straight through to ``ev_ready[28]``. The tightest
-  register to register path is in ``icn_sched`` at +1.10 ns, from ``wire_pre_act_q`` through
-  25 cells to the credit fraction ``u_cbs.cbs_frac_q[56]``.
-* The paths that a gate count had put over the budget meet the cycle when timed in their unit.
 
-  ================================  ===================================================
 Checkers and models
 ~~~~~~~~~~~~~~~~~~~
 

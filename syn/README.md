@@ -144,20 +144,23 @@ capture, without the added fanout buffers.
 
 ### Measured units
 
-These figures were measured by `make synth-units` on the RTL of commit 2dbddec, three units at
-a time on a shared 8-core machine. They are unit-level figures with ideal clocks, no placement
-and no wires, and the port budget above. Every unit meets 2.5 ns. Slacks are in ps.
+These figures were measured by `make synth-units`, three units at a time on a shared 8-core
+machine. The rows of the three scheduler units and the merge sublayer were measured again, two
+at a time, after their shaper, gate window and transmit window changes, and the other rows are
+of the design before those changes, whose other units are unchanged. They are unit-level
+figures with ideal clocks, no placement and no wires, and the port budget above. Every unit
+meets 2.5 ns. Slacks are in ps.
 
 | Unit | Instance | Worst slack | Worst path | Register to register slack | Register to register path | Cells | Area (um2) | RAM macros |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `icn_sched` | `g_path[12].g_on.u_sched` | +455.8 | `sts_tx_pre` to `u_cbs.cbs_frac_q[56]` | +1096.1 | `wire_pre_act_q` to `u_cbs.cbs_frac_q[56]`, 25 cells | 29,571 | 4,158 | 1 |
-| `icn_sched_cbs` | `g_path[12].g_on.u_sched.u_cbs` | +515.6 | `cbs_send_slope[198]` to `cbs_frac_q[2]` | +1134.0 | `cbs_int_q[73]` to `cbs_frac_q[68]`, 25 cells | 6,812 | 823 | 0 |
-| `icn_sched_window` | `g_path[12].g_on.u_sched.u_gate.u_window` | +549.2 | `time_step` to output `swap_now` | +1550.2 | `cmt_state_q[3]` to `sl_d_q[53]`, 19 cells | 15,365 | 2,085 | 0 |
+| `icn_sched` | `g_path[12].g_on.u_sched` | +827.7 | `cfg_wdata[8]` to `u_cfg.g_cbs[3].mgn_lo_q[19]` | +1369.1 | `u_cfg.reg_errors_q[0]` to `u_cfg.reg_errors_q[30]`, 14 cells | 35,332 | 4,955 | 1 |
+| `icn_sched_cbs` | `g_path[12].g_on.u_sched.u_cbs` | +956.7 | `cbs_idle_slope[189]` to `cbs_frac_q[36]` | +1569.3 | `cbs_carry_q[1]` to `cbs_frac_q[36]`, 19 cells | 7,553 | 911 | 0 |
+| `icn_sched_window` | `g_path[12].g_on.u_sched.u_gate.u_window` | +691.2 | `time_step` to output `commit_applied` | +1634.4 | `cmt_x_q[144]` to `cmt_carry_q[1]`, 14 cells | 15,561 | 2,119 | 0 |
 | `icn_frer_pipe` | `u_frer.u_pipe` | +737.2 | `adm_valid` to output `hold` | +1653.4 | `u_state_ram` macro `rdata_out[24]` to `u_latent.lat_minus_q[29]`, 11 cells | 6,149 | 826 | 5 |
 | `icn_stream_id` | `u_hdr.u_stream_id` | +1167.9 | `id_vid[9]` to `sid_s1_match_q[65]` | +1860.7 | `sid_type_q[106]` to `sid_s1_match_q[106]`, 10 cells | 68,630 | 9,337 | 0 |
 | `icn_qci_pipe` | `u_qci.u_pipe` | +1225.1 | `gate_new[15]` to `m3_rem_q[10]` | +1468.9 | `u_meter.m4_csum_q[2]` to `u_meter.m5_e_ref_q[35]`, 17 cells | 11,557 | 1,627 | 4 |
 | `icn_qci_gate` | `u_qci.u_gate` | +829.8 | `time_step` to output `chg_done` | +1236.5 | `vr_q[958]` to `v2_cyc_sec_p1_q[47]`, 15 cells | 35,642 | 5,268 | 2 |
-| `icn_mac_merge` | `g_trunk[0].g_on.u_port.u_merge` | +727.8 | `e_valid` to output `p_ready` | +1898.4 | `u_codec.txc_state_q[3]` to `mm_settle_q[0]`, 9 cells | 2,174 | 314 | 0 |
+| `icn_mac_merge` | `g_trunk[0].g_on.u_port.u_merge` | +737.5 | `underrun` to output `line_byte` | +1870.5 | `u_codec.txc_octets_q[1]` to `u_codec.txc_octets_q[15]`, 8 cells | 2,349 | 340 | 0 |
 | `icn_bqm_qm` | `u_bqm.u_qm` | +716.9 | `enable` to output `rel_ready[10]` | +1736.2 | `u_refs.u_refs_ram` macro `rdata_out[0]` to its `wdata_in[63]`, 11 cells | 39,584 | 5,882 | 4 |
 | `icn_bqm_qm_issue` | `u_bqm.u_qm.u_issue` | +614.4 | `busy_queue[9]` to output `flush_issue` | +1806.8 | `deq_slot_valid_q[0]` to `deq_class_q[0]`, 12 cells | 4,823 | 709 | 0 |
 | `icn_fwd_fdb` | `u_fwd.u_fdb` | +704.1 | `lu_valid` to output `age_ready` | +1916.0 | `fdb_acc_entry_q[78]` to `fdb_wb_bucket_q[3]`, 10 cells | 7,773 | 1,110 | 3 |
