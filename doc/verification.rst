@@ -950,21 +950,21 @@ Results
 ~~~~~~~
 
 These figures come from a run of ``.ci/run`` from a clean clone (seed 1), which merged the data of
-24 unit testbenches and 43 top-level tests.
+24 unit testbenches and 49 top-level tests.
 
 ==============================  ========  ====================================================
 Figure                          Target    Result
 ==============================  ========  ====================================================
-lines hit                       90 %      99.0 % (5,794 of 5,851), unit testbenches only
-branches taken                  90 %      98.0 % (2,741 of 2,798), unit testbenches only
-cover points hit                all 49    43 of 49
+lines hit                       90 %      99.1 % (5,837 of 5,890)
+branches taken                  90 %      98.0 % (2,769 of 2,825)
+cover points hit                all 49    48 of 49
 ==============================  ========  ====================================================
 
-Six RTL files have no line data, because they hold no statement that Verilator counts: the top
-level ``icn_switch``, ``icn_ts``, ``icn_fwd`` and three small helpers of the buffer manager. The
-line and branch figures therefore leave out the wiring of the top level, which only ``tb_top``
-runs. In that run six cover points had no cover property or counting log line and were listed in
-``dv/tests/known_issues.txt``. Every other cover point was hit.
+The line and branch points of every file but ``icn_tick`` come from the unit testbenches. Six
+RTL files have no line data, because they hold no statement that Verilator counts: the top level
+``icn_switch``, ``icn_ts``, ``icn_fwd`` and three small helpers of the buffer manager. The line
+and branch figures therefore leave out the wiring of the top level. The cover point that was not
+hit is the request on the last nibble of a frame, listed in ``dv/tests/known_issues.txt``.
 
 Planned tests of units not built yet
 ------------------------------------
@@ -994,28 +994,19 @@ missed, or a weakness of the design or of its checks. Failing tests listed in
 Failing or not yet run tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A run of ``.ci/run`` from a clean clone (seed 1) passed every unit and top-level test but
-``top-reset_tx_release`` and ``top-cbs``. It stopped in ``make coverage`` on a cover point of
-the test plan that had no entry in the cover point map, which is now listed, and ``make formal``
-and ``make mutants`` were then run on the same tree and passed.
+The last run of ``.ci/run`` from a clean clone (seed 1) passed every unit and top-level test
+(75 in all), ``make coverage``, ``make formal`` and ``make mutants``. No test is listed as failing
+in ``dv/tests/known_issues.txt``, which lists only the two coverage misses of the next sections.
+The documents were edited after that run, but no test input.
 
-The failure of ``top-reset_tx_release`` was the reference model's. A copy on trunk 12 made the
-model decide a 64-byte frame for trunk 13 shortly after its end, before the ``PORT_CTRL`` enable
-that came inside the frame's 2 us end window, and the model took the trunk as down for the whole
-window. The switch sent the frame, as the specification allows. With the model fixed the test
-passes alone (seed 1). Over 140 trials on trunk 13 a ``PORT_CTRL`` enable saves the frame up to
-134.4 ns after its last byte and drops it from 137.0 ns, and a reset release saves it up to
-127.5 ns and drops it from 130.0 ns, within the 10 ns the reset takes to end.
-
-After the model took up the receive reset rule for every frame, the end windows of frames it
-resolves early, the exact ``MM_HOLD`` count and the late gate event, ``make model-test`` passed
-(848 checks) and these tests passed alone on seed 1 with a new build of ``tb_top``:
-``top-reset_rx_end``, ``top-reset_tx_release``, ``top-reset_lines``, ``top-reset_port``,
-``top-reset_core``, ``top-preempt_resets``, ``top-gates``, ``top-gate_cases`` and
-``top-gate_spur``. In ``top-reset_rx_end`` both spur 2 and trunk 12 counted two frames as
-``RX_RESET`` and received three, so the frame reset between the FIFO write and four clocks was
-received on both. The other top-level tests were not rerun with the changed model.
-``top-cbs`` passes since the fix of the shaper window (see "Scheduled traffic and shapers").
+``top-reset_tx_release`` failed in the run before, and the failure was the reference model's. A
+copy on trunk 12 made the model decide a 64-byte frame for trunk 13 shortly after its end, before
+the ``PORT_CTRL`` enable that came inside the frame's 2 us end window, and the model took the
+trunk as down for the whole window. The switch sent the frame, as the specification allows. Over
+140 trials on trunk 13 a ``PORT_CTRL`` enable saves the frame up to 134.4 ns after its last byte
+and drops it from 137.0 ns, and a reset release saves it up to 127.5 ns and drops it from
+130.0 ns, within the 10 ns the reset takes to end. ``top-cbs`` failed in that run too, and passes
+since the fix of the shaper window (see "Scheduled traffic and shapers").
 
 Forwarding, buffers and streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1196,14 +1187,11 @@ Coverage and CI
   wide in ``top-blocking`` and 800 ns in ``top-preempt_corners``, against a nibble of 400 ns.
   Both tests aim the request at the middle of that nibble.
 * The CI run misses its aim of about 30 minutes. From a clean clone on an otherwise idle machine
-  with 8 cores, ``make lint elab test coverage`` took 4,404 s (lint, elaboration and the build of
-  ``tb_top`` 12 minutes, the tests 61 minutes, eight at a time) and ``make formal mutants`` 383 s,
-  about 80 minutes in all. ``top-qci`` and ``top-frer_cases`` simulated 10 ms each and took 39 and
-  38 minutes, so they alone set the time of the test phase. They have since been split into
-  parts (see "Top-level tests"), but the meter part ``top-qci_3`` keeps its 8 ms and took 36
-  minutes on the shared machine, so it now sets that time. The whole CI run has not been repeated
-  since the split. The full-size top simulates at about 4 to 5 us per second of wall time in
-  that run (1,600 to 2,000 core cycles a second), and the profile under "Run time" found no single
-  cause.
+  with 8 cores, ``.ci/run`` took 75 minutes: lint, elaboration and the build of ``tb_top`` 11,
+  the tests 58 (eight at a time), coverage under one, and formal and mutants 8. The longest test,
+  the 8 ms meter part ``top-qci_3``, took 32 minutes, so the test phase is now set by the total
+  simulation time rather than by one test: the tests used 474 minutes of CPU time in all. The
+  full-size top simulates at about 4 to 5 us per second of wall time (1,600 to 2,000 core cycles
+  a second), and the profile under "Run time" found no single cause.
 * ``unit-bqm`` waits for the first init walk after power-up without a bound of its own, unlike the
   walk after a later reset, so a walk that never ends (M25) is caught only by the 20 ms watchdog.

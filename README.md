@@ -55,12 +55,8 @@ reference model.
   with rate trim, offset, 1PPS and a time bus.
 - A reset of each clock domain alone, with the rules of the interface specification.
 
-Two top-level tests fail and are listed with their reasons in `dv/tests/known_issues.txt`: the
-credit-based shaper test, because the shaper's send window is about 10 ns short per frame on a
-trunk, so a backlogged class starts slightly early (the measured rates are within 0.2 % of the
-reserved ones), and the transmit reset release test, on one frame the reference model did not
-expect at the edge of the enable sweep. The full list of known issues is in
-`doc/verification.rst`.
+Every unit and top-level test passes on seed 1. The known issues, among them the weaknesses
+found by reading that no test drives yet, are listed in `doc/verification.rst`.
 
 ## Measured results
 
@@ -74,20 +70,20 @@ expect at the edge of the enable sweep. The full list of known issues is in
 | Timestamp error after compensation, 8 spur and 3 trunk lanes | 1 core cycle | 0.715 core cycles | `make test` (`unit-ts`) |
 | Timestamp error, every spur and trunk at the top level | 1 core cycle | 0.621 core cycles (seed 1) | `make test` (`top-timestamps`) |
 | FRER, two trunk paths skewed by up to 30 numbers | every number exactly once | 0 duplicates and 0 losses in each of the three parts (66 numbers each) | `make test` (`top-frer_replication_1` to `_3`) |
-| RTL lines hit, unit testbenches only (`tb_top` carries cover properties only) | 90 % | 99.0 % (5,794 of 5,851) of the RTL files the unit testbenches build; 7 files, the top level among them, have no line data | `make coverage` |
-| RTL branches taken, the same runs | 90 % | 98.0 % (2,741 of 2,798) | `make coverage` |
-| Cover points of the test plan hit, every unit and top-level test | all 49 | 43 of 49; the other 6 have no cover property yet | `make coverage` |
-| CI run, `.ci/run` from a clean clone on 8 cores | about 30 minutes | about 80 minutes: 73.4 for lint, elab, test and coverage, then 6.4 for formal and mutants, run as a second step | `.ci/run` |
+| RTL lines hit, unit testbenches and, for the one file only `tb_top` builds with points, the top-level tests | 90 % | 99.1 % (5,837 of 5,890); 6 files, the top level among them, hold only instances and continuous assignments and have no line points | `make coverage` |
+| RTL branches taken, the same runs | 90 % | 98.0 % (2,769 of 2,825) | `make coverage` |
+| Cover points of the test plan hit, every unit and top-level test | all 49 | 48 of 49; the request on a frame's last nibble is not hit on seed 1 | `make coverage` |
+| CI run, `.ci/run` from a clean clone on 8 cores | about 30 minutes | 75 minutes: 11 for lint, elab and the `tb_top` build, 58 for the tests, 8 for formal and mutants | `.ci/run` |
+| Core clock, worst setup slack of each of 14 core units synthesized alone at the slow corner (ideal clock, no placement, 30 % of the cycle outside the unit's ports) | 400 MHz | met by every unit: worst +0.40 ns (`icn_fe`, port to port), worst register to register +1.22 ns (`icn_time`); see the synthesis README | `make synth-units` |
 | Core clock, worst setup slack at the slow corner after synthesis, before placement | 400 MHz | not measured on this design: two full-size runs were started and neither finished (the second ended in ABC mapping after more than two hours); best figure +1.35 ns on the design before preemption | `make synth` |
 | Standard cells after full-size synthesis | none stated | not measured, same runs | `make synth` |
 | RAM macros after full-size synthesis | none stated | not measured, same runs | `make synth` |
 
 The top-level figures are printed by `make test` (`blocking_spur_ns`, `timestamp_worst_cycles`,
-`frer_duplicates`, `frer_losses`). The top-level tests that fail, or have not yet run on the
-current design, are listed with their reasons in `dv/tests/known_issues.txt` and in the
-known-issues list of `doc/verification.rst`. The last full-size synthesis, of the design before
-frame preemption, gates, timestamps and the stream units were added, met 400 MHz with +1.35 ns
-of setup slack before placement.
+`frer_duplicates`, `frer_losses`). A test that fails is listed with its reason in
+`dv/tests/known_issues.txt` and in the known-issues list of `doc/verification.rst`. The last
+full-size synthesis, of the design before frame preemption, gates, timestamps and the stream
+units were added, met 400 MHz with +1.35 ns of setup slack before placement.
 
 ## Documents
 
@@ -118,6 +114,7 @@ make lint elab test coverage formal mutants
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/equiv` |
 | `make model` | the Murphi models of the merge link and the FRER pipeline (outside CI) |
 | `make synth`, `make pnr`, `make gate` | synthesis and timing, layout, and the gate-level reset check (outside CI) |
+| `make synth-units` | synthesis and timing of the core units one at a time (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with its slang frontend, Python 3 with scapy,
 tshark and zlib, and for the flow targets OpenROAD-flow-scripts with the ASAP7 platform.
