@@ -385,8 +385,7 @@ module icn_sched_cfg (
           if (mgn_send) begin
             mgn_send_int_q  <= mgn_wr_send_int;
             mgn_send_frac_q <= mgn_wr_send_frac;
-            mgn_lo_q        <= {3'd0, reg_lo_q[g]} + ~{14'd0, cfg_wdata[27:20]} +
-                               {21'd0, !mgn_wr_frac};
+            mgn_lo_q        <= {3'd0, reg_lo_q[g]} + {mgn_wr_send_int[20], mgn_wr_send_int};
           end else if (mgn_lo) begin
             mgn_lo_q <= {3'd0, cfg_wdata[18:0]} + {mgn_send_int_q[20], mgn_send_int_q};
           end

@@ -125,6 +125,16 @@ module icn_sched_window (
   // Every distance drops by the nanoseconds of the last cycle. A distance is due next cycle
   // when it is at most that step, which is a compare of the low bits beside the subtract.
   wire [DW-1:0] dec_delta = {{(DW - 10) {1'b0}}, delta_q};
+
+  function due_next;
+    input [DW-1:0] distance_now;
+    input [9:0] step;
+    begin
+      due_next = distance_now[DW-1] ||
+                 ((distance_now[DW-2:10] == {(DW - 11) {1'b0}}) && (distance_now[9:0] <= step));
+    end
+  endfunction
+
   reg  [DW-1:0] dec_sub     [0:NSL-1];
   reg           dec_stop    [0:NSL-1];
   reg  [DW-1:0] dec_d       [0:NSL-1];
@@ -143,8 +153,7 @@ module icn_sched_window (
       dec_sub[k1]  = sl_d_q[k1] - dec_delta;
       dec_stop[k1] = (sl_d_q[k1][DW-1:DW-2] == 2'b10);
       dec_d[k1]    = dec_stop[k1] ? sl_d_q[k1] : dec_sub[k1];
-      dec_due[k1]  = sl_d_q[k1][DW-1] ||
-                     ((sl_d_q[k1][DW-2:10] == {(DW - 11) {1'b0}}) && (sl_d_q[k1][9:0] <= delta_q));
+      dec_due[k1]  = due_next(sl_d_q[k1], delta_q);
     end
   end
 
@@ -158,10 +167,8 @@ module icn_sched_window (
   wire          cct_src_far = cct_reload ? distance_far : eng_cct_far_q;
   wire [DW-1:0] cct_load_sub = distance - dec_delta;
   wire [DW-1:0] cct_keep_sub = eng_cct_d_q - dec_delta;
-  wire          cct_load_due = distance[DW-1] ||
-                 ((distance[DW-2:10] == {(DW - 11) {1'b0}}) && (distance[9:0] <= delta_q));
-  wire          cct_keep_due = eng_cct_d_q[DW-1] ||
-                 ((eng_cct_d_q[DW-2:10] == {(DW - 11) {1'b0}}) && (eng_cct_d_q[9:0] <= delta_q));
+  wire          cct_load_due = due_next(distance, delta_q);
+  wire          cct_keep_due = due_next(eng_cct_d_q, delta_q);
   wire [DW-1:0] cct_dec = cct_src_far ? DIST_FAR : cct_reload ? cct_load_sub : cct_keep_sub;
   wire          cct_due_next = !cct_src_far && (cct_reload ? cct_load_due : cct_keep_due);
 
