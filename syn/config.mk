@@ -24,8 +24,13 @@ export VERILOG_TOP_PARAMS = NUM_SPUR 4 NUM_TRUNK 1
 endif
 
 # Synthesis
-# Full adders are left to ABC instead of the asap7 adder map. SYNTH_ARGS keeps the flow
-# default because -noabc gave slightly less core slack and more cells on asap7.
+# A flat run of the full-size design did not finish its ABC mapping in two hours, so we
+# keep every module above SYNTH_MINIMUM_KEEP_SIZE (NAND2 equivalents) as its own netlist
+# module and map each one once. The port units, schedulers, writers and readers are all
+# above it, and the small cells inside them are flattened into their parent.
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL ?= 1
+export SYNTH_MINIMUM_KEEP_SIZE ?= 2000
 export ADDER_MAP_FILE :=
 export SYNTH_MEMORY_MAX_BITS = 4096
 
