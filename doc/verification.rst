@@ -178,14 +178,15 @@ Test                 What it checks
 ``unit-merge``       a spur and a trunk port with a link partner model: every mPacket compared
                      byte for byte with a model of the specification, the cut decision checked at
                      every legal byte boundary, random express, preemptable and hold traffic at
-                     ``addFragSize`` 0 to 3, verify success, failure and late responds, the
-                     requests on the minimum-fragment nibble and on the last byte, jabber in a
-                     fragment, underruns, transmit disable with a frame open, the worst express
-                     wait for the wire, and two express frames in a row, whose reader needs 30
-                     cycles to start, ahead of a continuation and of a new preemptable frame.
-                     No preemptable mPacket may start while an express frame has waited more
-                     than 4 cycles at its reader. The shaper window is checked against the pins
-                     as in ``unit-spur_mac``, with no window for verify and respond
+                     ``addFragSize`` 0 to 3, verify success, failure and late responds, express
+                     and hold requests placed on one nibble or byte around the minimum fragment
+                     and at a frame's end (see below), jabber in a fragment, underruns, transmit
+                     disable with a frame open, the worst express wait for the wire, and two
+                     express frames in a row, whose reader needs 30 cycles to start, ahead of a
+                     continuation and of a new preemptable frame. No preemptable mPacket may start
+                     while an express frame has waited more than 4 cycles at its reader. The
+                     shaper window is checked against the pins as in ``unit-spur_mac``, with no
+                     window for verify and respond
 ``unit-spur_mac``    the spur port with the merge sublayer disabled: codec, FCS, guards, resets,
                      a transmit reset released while the transmit clock is stopped, and the
                      shaper window of every burst (``sts_tx_active`` from the first preamble lane
@@ -244,6 +245,52 @@ Test                 What it checks
                      and excess rates against the formula of the specification
 ===================  =============================================================================
 
+Requests on one nibble
+~~~~~~~~~~~~~~~~~~~~~~
+
+The top level cannot put a request on a chosen nibble (see "Top-level tests"), so
+``unit-merge`` places it with exact timing, on the spur (MII nibbles) and on the trunk (GMII
+bytes). It follows the lanes that the merge sublayer writes into the transmit FIFO. A lane's core
+cycles run up to and including its write, and the cycle after a byte's last lane still belongs
+to that byte, because the sublayer pulls the next byte and decides the cut in that cycle. The
+testbench drives the request a fixed number of cycles after the write of the lane before the
+target, which lands in the middle of a nibble or on the second cycle of a byte, and fails unless
+the request reaches the sublayer in the target lane. An express frame counts from its first byte
+at the sublayer, and hold from its rise as the sublayer sees it.
+
+Each case sends a 300-byte preemptable frame at ``addFragSize`` 0, so the minimum fragment is 60
+bytes. The expected line comes from the transmit rules alone: the fragment ends at the first
+byte boundary at or after the request that leaves 60 bytes behind it and 64 ahead. Every mPacket
+of the case is compared byte for byte with the one the rules give, with its SMD-S or SMD-C, frame
+and fragment counts, mCRC or FCS. Hold is released 30 byte times after the line falls idle, and
+the continuation must not start before that. The bound checker of the merge sublayer counts the
+same lanes (``c_merge_request_last_nibble``, ``c_merge_request_before_last_nibble`` and
+``c_merge_request_minimum_nibble``, and the ``_byte`` forms on GMII).
+
+For an express frame the testbench also checks the wait from the request to its first preamble
+lane on the pins. The wait covers the request's own lane, the lanes after it in the mPacket and
+the 12-byte gap. It may exceed that by up to one lane, because the request comes up to one lane
+before its lane is written, plus the FIFO crossing of 4 line clocks, the 20 ns of the choice and
+the half lane of the line monitor, which samples on the falling edge. The express frame's first
+lane must also reach the pins within 4 line clocks of its write. Every case passed on seed 1
+with the same line at both widths, for express and hold alike. The table gives each wait in lane
+times, with the lanes after the request's own lane in parentheses. The last row is an express
+frame only, on a continuation left by an earlier express frame that cut the start fragment at
+its minimum.
+
+============================================  =======================  ========  =======================  ==========  ==========
+Request on                                    MII                      GMII      Line                     Wait, MII   Wait, GMII
+============================================  =======================  ========  =======================  ==========  ==========
+the lane before the one reaching the minimum  low nibble of byte 60    byte 59   cut after 60 bytes       38.99 (33)  21.87 (17)
+the lane reaching the minimum                 high nibble of byte 60   byte 60   cut after 60 bytes       37.99 (32)  20.94 (16)
+the lane after it                             low nibble of byte 61    byte 61   cut after 61 bytes       38.98 (33)  20.69 (16)
+the lane before the last                      low nibble of byte 300   byte 299  frame ends whole         30.98 (25)  17.87 (13)
+the last lane                                 high nibble of byte 300  byte 300  frame ends whole         29.98 (24)  16.69 (12)
+the last lane of a continuation of 240 bytes  high nibble of byte 240  byte 240  continuation ends whole  29.99 (24)  16.69 (12)
+============================================  =======================  ========  =======================  ==========  ==========
+
+The crossing from the write to the pins was 3.98 line clocks on MII and 2.94 to 3.06 on GMII.
+
 Cover points
 ------------
 
@@ -276,7 +323,7 @@ class 7 frame enqueued during a spur's gap                  ``top-congestion`` (
 every egress edit (insert, remove, VID 0 rewrite)           ``unit-reader``, ``top-vlan``
 request one nibble before the minimum fragment              ``top-blocking`` (counted)
 request on the nibble completing the minimum                ``top-preempt_corners`` (counted)
-request on the last nibble of a frame                       ``top-blocking``, ``top-preempt_corners`` (counted)
+request on the last nibble of a frame                       ``unit-merge``
 123-byte continuation, request as it starts                 ``top-blocking`` (counted)
 express frame arriving during verify                        ``top-preempt_corners`` (counted)
 jabber cut-off in a preemptable fragment                    ``top-preempt_corners``
@@ -348,8 +395,13 @@ To aim a request at a given nibble, ``top-blocking`` and ``top-preempt_corners``
 express frames at random phases and take the mean time from the send to the byte boundary where
 the switch cut, which is half a byte more than the request's own delay. The directed phases are
 then aimed from that mean, and the fragment that was cut is checked against the aim. A request
-on the last nibble of a frame cuts nothing, so it is counted only when the bounds of the delay,
-taken from the random cuts, place the whole range of the request inside the frame's last nibble.
+on the last nibble of a frame cuts nothing, so the line cannot show where it fell. On seed 1 the
+bounds of its delay, taken from the random cuts, were 605 and 800 ns wide against a nibble of
+400 ns. The way of an express frame from the trunk to the spur's merge sublayer varies by more
+than a nibble, and steering from the MII monitor cannot narrow it, because the monitor sees the
+nibble only after the transmit FIFO. The two tests still aim at the middle of that nibble and log
+whether the bounds place the request there. The cover point itself is counted by the merge
+sublayer's checker in every test that binds it, and ``unit-merge`` hits it with exact timing.
 
 The scheduled-traffic and timestamp tests set the PTP time first and give the model a sample of
 the time bus after every set or offset. Where they need preemption they set ``disableVerify``,
@@ -964,7 +1016,13 @@ The line and branch points of every file but ``icn_tick`` come from the unit tes
 RTL files have no line data, because they hold no statement that Verilator counts: the top level
 ``icn_switch``, ``icn_ts``, ``icn_fwd`` and three small helpers of the buffer manager. The line
 and branch figures therefore leave out the wiring of the top level. The cover point that was not
-hit is the request on the last nibble of a frame, listed in ``dv/tests/known_issues.txt``.
+hit was the request on the last nibble of a frame.
+
+That point is now counted by the checker's cover property ``c_merge_request_last_nibble``
+rather than by a line of the top-level logs. ``unit-merge`` hits it 4 times on seed 1, and
+``dv/scripts/coverage.py`` run on the data of that test alone reports it as hit. Neither
+``make test`` nor ``make coverage`` has been run in full since, so the figures above are still
+those of the earlier run.
 
 Planned tests of units not built yet
 ------------------------------------
@@ -996,7 +1054,7 @@ Failing or not yet run tests
 
 The last run of ``.ci/run`` from a clean clone (seed 1) passed every unit and top-level test
 (75 in all), ``make coverage``, ``make formal`` and ``make mutants``. No test is listed as failing
-in ``dv/tests/known_issues.txt``, which lists only the two coverage misses of the next sections.
+in ``dv/tests/known_issues.txt``, which lists only the coverage miss of the next sections.
 The documents were edited after that run, but no test input.
 
 ``top-reset_tx_release`` failed in the run before, and the failure was the reference model's. A
@@ -1090,6 +1148,8 @@ Frame preemption
   SFD. Its transmit timestamp takes its kind from the MAC that started the mPacket, which
   ``unit-ts`` checks on every lane, but no top-level test stops preemption under timestamped
   traffic.
+* The requests that ``unit-merge`` places on one nibble or byte run at ``addFragSize`` 0 only,
+  and hold is placed in start fragments only.
 * A dropped final fragment keeps its reassembly context open, and the frame's cells with the
   preemptable writer, until the next start fragment or receive reset, as the rules require.
 * A link partner that floods a trunk with mPackets of a few bytes can raise reassembly events
@@ -1182,10 +1242,6 @@ Coverage and CI
   hold only instances and continuous assignments and have no line data, and ``make coverage``
   passes on them only because ``coverage-files`` is a listed known issue. Toggle coverage, which
   would measure them, is not run.
-* The request on the last nibble of a frame is not counted on seed 1. It cuts nothing, so the
-  testbench can place it only through the bounds of the request delay, and those were 605 ns
-  wide in ``top-blocking`` and 800 ns in ``top-preempt_corners``, against a nibble of 400 ns.
-  Both tests aim the request at the middle of that nibble.
 * The CI run misses its aim of about 30 minutes. From a clean clone on an otherwise idle machine
   with 8 cores, ``.ci/run`` took 75 minutes: lint, elaboration and the build of ``tb_top`` 11,
   the tests 58 (eight at a time), coverage under one, and formal and mutants 8. The longest test,

@@ -274,6 +274,78 @@ module icn_mac_merge_sva #(
   a_rx_no_sof_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n) rx_flushing |-> !rx_sof);
 
+  // Requests on the lanes of a preemptable frame
+  // The byte last pulled owns the cycles until its last lane is written, and the cycle after
+  // that write as well, because the next byte is pulled and the cut decided in that cycle. A
+  // request is an express frame reaching the sublayer or a rise of hold as the sublayer sees it.
+  localparam int LANES = 8 / DATA_W;
+
+  logic held_data_q;
+  logic held_last_q;
+  logic held_before_last_q;
+  logic held_min_q;
+  int   held_lanes_q;
+  logic held_done_q;
+  logic express_seen_q;
+  logic hold_seen_q;
+
+  wire  express_waits = e_valid && !e_draining;
+  wire  lane_write = fifo_wr_en && fifo_wr_data[DATA_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_data_q        <= 1'b0;
+      held_last_q        <= 1'b0;
+      held_before_last_q <= 1'b0;
+      held_min_q         <= 1'b0;
+      held_lanes_q       <= LANES;
+      held_done_q        <= 1'b0;
+      express_seen_q     <= 1'b0;
+      hold_seen_q        <= 1'b0;
+    end else begin
+      express_seen_q <= express_waits;
+      hold_seen_q    <= mm_hold_q;
+      if (pull) begin
+        held_data_q        <= p_data_take && !p_express;
+        held_last_q        <= p_last;
+        held_before_last_q <= (int'(len_q) - frame_bytes_q == 2);
+        held_min_q         <= (frag_bytes_q + 1 == frag_min_q);
+        held_lanes_q       <= 0;
+        held_done_q        <= 1'b0;
+      end else if (lane_write && held_lanes_q < LANES) begin
+        held_lanes_q <= held_lanes_q + 1;
+        held_done_q  <= (held_lanes_q == LANES - 1);
+      end else begin
+        held_done_q <= 1'b0;
+      end
+    end
+  end
+
+  wire request = (express_waits && !express_seen_q) || (mm_hold_q && !hold_seen_q);
+  wire on_last_lane = held_data_q && (held_lanes_q == LANES - 1 || held_done_q);
+  wire on_first_lane = held_data_q && held_lanes_q == 0;
+
+  wire at_last = request && held_last_q && on_last_lane;
+  wire at_before_last = request && ((LANES == 2) ? held_last_q && on_first_lane :
+                                                   held_before_last_q && on_last_lane);
+  wire at_minimum = request && held_min_q && on_last_lane;
+
+  if (LANES == 2) begin : g_nibble
+    c_merge_request_last_nibble :
+    cover property (@(posedge clk) disable iff (!rst_n) at_last);
+    c_merge_request_before_last_nibble :
+    cover property (@(posedge clk) disable iff (!rst_n) at_before_last);
+    c_merge_request_minimum_nibble :
+    cover property (@(posedge clk) disable iff (!rst_n) at_minimum);
+  end else begin : g_byte
+    c_merge_request_last_byte :
+    cover property (@(posedge clk) disable iff (!rst_n) at_last);
+    c_merge_request_before_last_byte :
+    cover property (@(posedge clk) disable iff (!rst_n) at_before_last);
+    c_merge_request_minimum_byte :
+    cover property (@(posedge clk) disable iff (!rst_n) at_minimum);
+  end
+
 endmodule
 
 bind icn_mac_merge icn_mac_merge_sva #(

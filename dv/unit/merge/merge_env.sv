@@ -554,7 +554,8 @@ module merge_env #(
   // few cycles goes before any new preemptable mPacket, so its wait for the wire is never a
   // whole continuation longer than the frame ahead of it. The few cycles cover the offer's way
   // through tx_pending when the path was open already.
-  localparam realtime EXPRESS_SEEN_NS = 4 * 2.5;
+  localparam realtime CORE_NS = 2.5;
+  localparam realtime EXPRESS_SEEN_NS = 4 * CORE_NS;
 
   always @(posedge clk_core) begin
     if (mon_start && mon_start_e) begin
@@ -595,6 +596,7 @@ module merge_env #(
   // as the sublayer sees it), and it must cut exactly when a reason is present then.
 
   class core_pkt;
+    realtime t_first;
     bytes_t  data;
     bit      decided[$];
     bit      request[$];
@@ -606,6 +608,9 @@ module merge_env #(
   bit      trig_hit = 1'b0;
 
   core_pkt core_q[$];
+  // a directed case logs its mPackets, bursts and requests
+  bit      case_logging = 1'b0;
+  core_pkt core_log[$];
   core_pkt core_cur;
   bit      core_in = 1'b0;
   int      core_lane = 0;
@@ -620,10 +625,51 @@ module merge_env #(
   // written later than this after the rise of hold means the mPacket started during hold.
   localparam int HOLD_START_CYCLES = int'(10.0 * BYTE_NS / 2.5);
 
+  // Lane of the mPacket that the sublayer writes in each core cycle. A lane's cycles run up to
+  // and including its write, and the cycle after a byte's last lane still counts for that byte,
+  // because the next byte is pulled and the cut decided in that cycle.
+  core_pkt lane_pkt;
+  int      lane_byte = -1;
+  int      lane_index = 0;
+  int      lane_age = 0;
+  int      pos_byte;
+  int      pos_lane;
+
+  function automatic bit is_continuation(core_pkt c);
+    return c.data[6] inside {SMD_C[0], SMD_C[1], SMD_C[2], SMD_C[3]};
+  endfunction
+
+  // Requests as they reach the sublayer: an express frame's first byte, or a rise of hold
+  class request_rec;
+    bit      by_hold;
+    core_pkt pkt;
+    int      pkt_byte;
+    int      lane;
+    realtime t;
+  endclass
+
+  request_rec request_log[$];
+  bit      express_seen_q = 1'b0;
+  bit      hold_seen_q = 1'b0;
+
+  // A directed case asks for a strobe at the write of one lane of a preemptable mPacket
+  int      aim_byte = -1;
+  int      aim_lane;
+  bit      aim_cont;
+  bit      aim_hit = 1'b0;
+
   always @(posedge clk_core) begin
     bit req;
+    bit lane_now;
+    int lane_now_byte;
+    int lane_now_index;
+    bit express_rise;
+    bit hold_rise;
     req = mon_e_valid || sts_mm_hold;
     hold_high_cycles = sts_mm_hold ? hold_high_cycles + 1 : 0;
+    lane_now = rst_core_n && init_done && mon_wr_en && mon_wr_data[W];
+    lane_now_byte = core_in ? core_cur.data.size() : 0;
+    lane_now_index = core_in ? core_lane : 0;
 
     if (core_pending && (req || mon_p_valid)) begin
       core_cur.decided[core_pending_idx] = 1'b1;
@@ -638,6 +684,7 @@ module merge_env #(
       if (mon_wr_data[W]) begin
         if (!core_in) begin
           core_cur = new;
+          core_cur.t_first = $realtime;
           core_in = 1'b1;
           core_lane = 0;
         end
@@ -668,9 +715,53 @@ module merge_env #(
         end
       end else if (core_in) begin
         core_q.push_back(core_cur);
+        if (case_logging) core_log.push_back(core_cur);
         core_in = 1'b0;
         core_pending = 1'b0;
       end
+    end
+
+    // position of this cycle
+    if (lane_now) begin
+      lane_pkt = core_cur;
+      lane_byte = lane_now_byte;
+      lane_index = lane_now_index;
+      lane_age = 0;
+      pos_byte = lane_byte;
+      pos_lane = lane_index;
+    end else begin
+      if (lane_age < 2) lane_age++;
+      if (lane_index == L - 1 && lane_age == 1) begin
+        pos_byte = lane_byte;
+        pos_lane = L - 1;
+      end else if (lane_index < L - 1) begin
+        pos_byte = lane_byte;
+        pos_lane = lane_index + 1;
+      end else begin
+        pos_byte = lane_byte + 1;
+        pos_lane = 0;
+      end
+    end
+
+    express_rise = mon_e_valid && !express_seen_q;
+    hold_rise = sts_mm_hold && !hold_seen_q;
+    if (case_logging && (express_rise || hold_rise)) begin
+      request_rec r;
+      r = new;
+      r.by_hold = !express_rise;
+      r.pkt = lane_pkt;
+      r.pkt_byte = pos_byte;
+      r.lane = pos_lane;
+      r.t = $realtime - CORE_NS;
+      request_log.push_back(r);
+    end
+    express_seen_q = mon_e_valid;
+    hold_seen_q = sts_mm_hold;
+
+    if (aim_byte >= 0 && lane_now && lane_byte == aim_byte && lane_index == aim_lane &&
+        lane_byte > 8 && is_continuation(lane_pkt) == aim_cont) begin
+      aim_hit = 1'b1;
+      aim_byte = -1;
     end
   end
 
@@ -747,6 +838,7 @@ module merge_env #(
   bit      sb_skip = 1'b0;
   bit      sb_wait_check = 1'b0;
   byte unsigned sb_smd_log[$];
+  burst    sb_burst_log[$];
 
   // the bound of the specification plus the transmit FIFO crossing
   localparam real CROSSING_BYTES = SPUR ? 6.0 : 12.0;
@@ -830,6 +922,7 @@ module merge_env #(
       wait (line_q.size() != 0);
       b = line_q.pop_front();
       sb_bursts++;
+      if (case_logging) sb_burst_log.push_back(b);
       if (b.er && !sb_skip) fail("tx_er or a broken nibble count in a burst");
       if (sb_bursts > 1 && b.idle_before < IPG_LANES)
         fail($sformatf("gap of %0d lanes", b.idle_before));
@@ -1274,6 +1367,210 @@ module merge_env #(
                    sb_cut_at_min - cut_min0, sb_cut_at_last - cut_last0, sb_fragments - frags0));
   endtask
 
+  // Requests placed on one lane: around the byte where the start fragment reaches its
+  // minimum, and on the last two lanes of a frame that ends whole
+
+  // Cut of a fragment that starts at frame byte sent: the first boundary at or after its data
+  // byte k that leaves the minimum fragment behind it and 64 bytes ahead, or -1
+  function automatic int model_cut(int len, int sent, int k);
+    int b = (k > frag_min()) ? k : frag_min();
+    return (len - sent - b >= 64) ? b : -1;
+  endfunction
+
+  function automatic bytes_t model_mpacket(byte unsigned smd, int pre, bytes_t body);
+    bytes_t r;
+    repeat (pre) r.push_back(8'h55);
+    r.push_back(smd);
+    foreach (body[i]) r.push_back(body[i]);
+    return r;
+  endfunction
+
+  // From the request, the express frame's first preamble lane reaches the pins after up to one
+  // lane until the request's own lane is written, that lane and the ones after it with the gap,
+  // and the FIFO crossing of at most 4 line clocks. The choice adds up to 20 ns, and the line
+  // monitor samples half a lane after the pins change.
+  function automatic void check_request_wait(string what, request_rec r, int pkt_bytes,
+                                             burst b, core_pkt c);
+    string unit = SPUR ? "nibble" : "byte";
+    int lanes = (pkt_bytes - r.pkt_byte - 1) * L + (L - 1 - r.lane) + IPG_LANES;
+    real wait_lanes = (b.t_start - r.t) / LINE_NS;
+    real high = real'(lanes) + 2.0 + 4.0 + 0.5 + 20.0 / LINE_NS;
+    real crossing = (b.t_start - LINE_NS / 2.0 - c.t_first) / LINE_NS;
+    note($sformatf("%s: express wait %0.2f %s times, %0d after the request's, crossing %0.2f", what,
+                   wait_lanes, unit, lanes, crossing));
+    if (wait_lanes < real'(lanes + 1) || wait_lanes > high)
+      fail($sformatf("%s: express wait of %0.2f lanes, expected %0d to %0.2f", what, wait_lanes,
+                     lanes + 1, high));
+    if (crossing > 4.0 * (1.0 + 100.0e-6))
+      fail($sformatf("%s: express frame crossed the FIFO in %0.2f line clocks", what, crossing));
+  endfunction
+
+  localparam int AIM_DELAY = SPUR ? 78 : 1;
+
+  // target: mPacket byte (preamble included) and lane of the request; in_cont puts it in the
+  // continuation left by an express frame that cut the start fragment at its minimum
+  task automatic request_case(string what, bit by_hold, int target_byte, int target_lane,
+                              bit in_cont);
+    int len = 300;
+    bytes_t frame = with_fcs(random_bytes(len - 4));
+    bytes_t early = with_fcs(random_bytes(60));
+    bytes_t late = with_fcs(random_bytes(60));
+    bytes_t want[$];
+    request_rec r;
+    request_rec first;
+    int fcnt;
+    int sent = 0;
+    int k;
+    int cut;
+    int pkt_bytes;
+    int got;
+    realtime t_release = 0.0;
+
+    wait_quiet();
+    fcnt = sb_next_fcnt;
+    sb_burst_log = {};
+    core_log = {};
+    case_logging = 1'b1;
+    sb_wait_check = 1'b1;
+    request_log = {};
+    aim_hit = 1'b0;
+    aim_cont = in_cont;
+    aim_lane = (target_lane > 0) ? target_lane - 1 : L - 1;
+    aim_byte = (target_lane > 0) ? target_byte : target_byte - 1;
+    fork
+      p_send(frame, 1'b0);
+      begin
+        if (in_cont) begin
+          trig_hit = 1'b0;
+          trig_bytes = 8 + 20;
+          wait (trig_hit);
+          express_now(early);
+        end
+        wait (aim_hit);
+        core_cycles(AIM_DELAY);
+        if (by_hold) begin
+          hold <= 1'b1;
+          mib_expect(MIB_MM_HOLD);
+          @(negedge tx_en);
+          #(30 * BYTE_NS);
+          @(posedge clk_core);
+          hold <= 1'b0;
+          t_release = $realtime;
+        end else begin
+          express_now(late);
+        end
+      end
+    join
+    wait_quiet();
+    case_logging = 1'b0;
+    sb_wait_check = 1'b0;
+
+    // the request as it reached the sublayer
+    if (request_log.size() != (in_cont ? 2 : 1))
+      fail($sformatf("%s: %0d requests seen", what, request_log.size()));
+    r = request_log[request_log.size()-1];
+    if (r.by_hold != by_hold || r.pkt_byte != target_byte || r.lane != target_lane ||
+        r.pkt == null || is_continuation(r.pkt) != in_cont)
+      fail($sformatf("%s: request on byte %0d lane %0d, aimed at byte %0d lane %0d", what,
+                     r.pkt_byte, r.lane, target_byte, target_lane));
+
+    // the line as the transmit rules give it
+    if (in_cont) begin
+      first = request_log[0];
+      sent = model_cut(len, 0, first.pkt_byte - 7);
+      if (sent < 0) fail($sformatf("%s: the first request leaves no cut", what));
+      want.push_back(model_mpacket(SMD_S[fcnt], 7, with_mcrc(slice(frame, 0, sent))));
+      want.push_back(model_mpacket(SMD_E, 7, early));
+    end
+    k = r.pkt_byte - 7;
+    cut = model_cut(len, sent, k);
+    begin
+      bytes_t body;
+      if (in_cont) body.push_back(FRAG_CNT[0]);
+      if (cut >= 0) begin
+        bytes_t m = with_mcrc(slice(frame, sent, cut));
+        foreach (m[i]) body.push_back(m[i]);
+      end else begin
+        bytes_t m = slice(frame, sent, len - sent);
+        foreach (m[i]) body.push_back(m[i]);
+      end
+      want.push_back(in_cont ? model_mpacket(SMD_C[fcnt], 6, body) :
+                               model_mpacket(SMD_S[fcnt], 7, body));
+      pkt_bytes = want[want.size()-1].size();
+    end
+    if (!by_hold) want.push_back(model_mpacket(SMD_E, 7, late));
+    if (cut >= 0) begin
+      bytes_t body;
+      body.push_back(FRAG_CNT[in_cont ? 1 : 0]);
+      foreach (frame[i]) if (i >= sent + cut) body.push_back(frame[i]);
+      want.push_back(model_mpacket(SMD_C[fcnt], 6, body));
+    end
+
+    got = sb_burst_log.size();
+    if (got != want.size())
+      fail($sformatf("%s: %0d mPackets, expected %0d", what, got, want.size()));
+    foreach (want[i]) begin
+      if (sb_burst_log[i].data != want[i]) begin
+        $display("  line     %0d bytes: %s", sb_burst_log[i].data.size(),
+                 hex(sb_burst_log[i].data, 0, 12));
+        $display("  expected %0d bytes: %s", want[i].size(), hex(want[i], 0, 12));
+        fail($sformatf("%s: mPacket %0d differs from the model", what, i));
+      end
+    end
+
+    if (by_hold) begin
+      if (cut >= 0 && sb_burst_log[got-1].t_start < t_release)
+        fail($sformatf("%s: continuation started during hold", what));
+    end else begin
+      int e = in_cont ? 3 : 1;
+      core_pkt c = null;
+      foreach (core_log[i]) if (core_log[i].data == sb_burst_log[e].data) c = core_log[i];
+      if (c == null) fail($sformatf("%s: no FIFO record of the express frame", what));
+      check_request_wait(what, r, pkt_bytes, sb_burst_log[e], c);
+    end
+
+    begin
+      string kind = by_hold ? "hold" : "express";
+      string where = in_cont ? "continuation" : "start fragment";
+      string outcome = (cut >= 0) ? $sformatf("cut after %0d bytes", cut) : "frame ends whole";
+      note($sformatf("%s: %s on byte %0d lane %0d of the %s, %s", what, kind, k, r.lane, where,
+                     outcome));
+    end
+  endtask
+
+  task automatic request_points();
+    int last = 7 + 300;
+    int minimum = 7 + frag_min();
+    for (int h = 0; h < 2; h++) begin
+      string kind = h ? "hold" : "express";
+      if (SPUR) begin
+        request_case({kind, " on the nibble before the minimum"}, h, minimum, 0, 1'b0);
+        request_case({kind, " on the nibble reaching the minimum"}, h, minimum, 1, 1'b0);
+        request_case({kind, " on the nibble after the minimum"}, h, minimum + 1, 0, 1'b0);
+        request_case({kind, " on the nibble before the last"}, h, last, 0, 1'b0);
+        request_case({kind, " on the last nibble"}, h, last, 1, 1'b0);
+      end else begin
+        request_case({kind, " on the byte before the minimum"}, h, minimum - 1, 0, 1'b0);
+        request_case({kind, " on the byte reaching the minimum"}, h, minimum, 0, 1'b0);
+        request_case({kind, " on the byte after the minimum"}, h, minimum + 1, 0, 1'b0);
+        request_case({kind, " on the byte before the last"}, h, last - 1, 0, 1'b0);
+        request_case({kind, " on the last byte"}, h, last, 0, 1'b0);
+      end
+    end
+    request_case("express on the last lane of a continuation", 1'b0, last - frag_min(), L - 1,
+                 1'b1);
+    note("placed requests checked");
+  endtask
+
+  // Express frame offered while the express path is open, with its first byte driven at once
+  task automatic express_now(bytes_t d);
+    if (!sts_tx_open) fail("express path closed at a placed request");
+    e_ready_t.push_back($realtime);
+    e_expect.push_back(d);
+    tx_pending <= 1'b1;
+    e_drive(d, 1'b0);
+  endtask
+
   // The longest wait: a second express frame that arrives as an unsplittable continuation of
   // 64 * addFragSize + 123 bytes starts
   task automatic worst_wait();
@@ -1713,6 +2010,7 @@ module merge_env #(
     sb_add_frag = 0;
     random_phase(0, 4, 0, 1'b0, "settle");
     corner_points();
+    request_points();
     worst_wait();
     express_queue();
     for (int a = 0; a < 4; a++)
