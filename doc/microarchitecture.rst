@@ -461,17 +461,14 @@ rules leave open:
 * The port reports a receive reset between mPackets as a ``frag_end`` strobe with ``RX_RESET``
   outside any mPacket. It aborts the open frame as ``REASSEMBLY`` (rule 7 of "Receive").
 
-Each event adds one to a 3-bit count of its kind. There are ten kinds: the four merge counters
-and the six drop reasons a frame can meet before its first byte is passed (``REASSEMBLY``,
-``RX_RESET``, ``JABBER``, ``RX_TIMEOUT``, ``RX_ERROR``, ``RUNT``). The lowest pending kind moves
-into the port's head slot while the slot is empty, and a round-robin arbiter moves one head into
-the output register while that is empty, so the event port offers at most one event every two
-cycles. One mPacket raises at most four events, and at most two of any one kind. A
-conforming link partner sends one mPacket per 84 byte times at most (269 core cycles on a
-trunk), so the two trunks raise at most 8 events in that time and the spurs fewer than one. No
-count reaches its limit of 7 as long as the MIB takes an event from this unit about once every
-30 cycles on average. A partner that floods a trunk with bursts of a few bytes can overflow a
-count, and the bound checker reports the lost event.
+Each event adds one to a 10-bit saturating count of its kind. There are ten kinds: the four
+merge counters and the six drop reasons a frame can meet before its first byte is passed
+(``REASSEMBLY``, ``RX_RESET``, ``JABBER``, ``RX_TIMEOUT``, ``RX_ERROR``, ``RUNT``). While the
+port's head slot is empty, a round-robin pick over the nonzero kinds moves the whole count of one
+kind into it, and a round-robin arbiter over the ports moves one head into the output register
+while that is empty. The event port therefore offers at most one event every two cycles, and each
+event carries in its octet field the number of events it stands for, which the MIB adds in one
+update. "Counter events" below gives the rate and the sizing.
 
 Stream identification
 ---------------------
@@ -931,7 +928,74 @@ Units count through valid/ready event ports carrying a port, a counter number fr
 ``icn_mib_map.vh`` and an octet count. An event adds one to its counter. An event for
 ``RX_FRAMES`` or ``TX_FRAMES`` also adds its octet count to the 64-bit octet counter of that
 direction. Drop reason ``r`` is counter ``ICN_MIB_DROP_BASE + r``. The MIB takes one event per
-cycle in round robin over its sources.
+cycle in round robin over its 19 sources, and a software read takes the place of an event for one
+cycle.
+
+The reassembly unit and the line ports are marked in the MIB's ``COUNT_SRC`` mask. Their events
+merge repeated events of one counter, and the octet field of such an event holds the number of
+events to add to any counter other than the two frame counters. A source that is not in the mask
+always adds one, as before.
+
+Each line port keeps its events in ``icn_mac_mib_queue``. Every source has an 8-bit saturating
+count, and receive drops are split by reason in the port so that each reason has a count of its
+own. ``TX_FRAMES`` carries octets and cannot be merged, so it holds one event at a time and goes
+ahead of the merged counts. A round-robin pick over the nonzero counts loads one output register
+while it is empty. A drop with a reason that the port does not split off is held like
+``TX_FRAMES``, and none is expected.
+
+Event rate under a flood
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A link partner may send anything, so we size for the shortest bursts the receive path takes,
+back to back. The trunk codec opens a burst on one preamble byte followed by any delimiter, and
+one idle byte ends it, so a trunk can start a burst every 3 byte times (24 ns, 9.6 core cycles).
+A continuation needs its fragment count byte as well, 4 byte times (12.8 cycles). On a spur the
+codec needs two preamble nibbles and the two nibbles of the delimiter, and one idle nibble, so a
+burst takes 5 nibbles (200 ns, 80 cycles) and a continuation 7 (112 cycles).
+
+A burst counts at the port (a runt, ``RX_DISABLED``, or ``MM_SMD_ERROR`` for an unknown delimiter
+or count byte) or at the reassembly unit, never at both. The port raises one event per burst. The
+reassembly unit raises at most two at the start of an mPacket and two at its end, but the worst
+steady pattern is the orphan continuation, which gives ``MM_FRAG_RX`` and ``MM_SMD_ERROR`` every
+4 byte times. Two events of one kind in one mPacket (``MM_ASS_ERROR`` at the start and at a cut
+end) need a frame opened by the mPacket before, so no kind rises more than once every 3 byte
+times on average. Transmit events come at most once per mPacket the port sends (84 byte times at
+least), and ``MM_HOLD`` at most once per gate event, which the gate walker steps no faster than
+every 8 cycles, so they are far below the receive figures.
+
+=============================  ========================  ====================
+Figure                         Trunk                     Spur
+=============================  ========================  ====================
+shortest burst                 3 byte times, 9.6 cycles  5 nibbles, 80 cycles
+events of one port, at most    1 per 6.4 cycles          1 per 56 cycles
+events of one kind, at most    1 per 9.6 cycles          1 per 80 cycles
+=============================  ========================  ====================
+
+With both trunks and all twelve spurs flooded, the line ports raise 2/6.4 + 12/56 = 0.53 events
+a cycle. That is more than the reassembly unit's output register passes (0.5) and far more than
+its share of the MIB when every source is busy, so without merging a pending count grows without
+bound. With merging, a count only has to hold what arrives while its kind waits for its turn.
+
+The waits, from the MIB outwards:
+
+* MIB. Software reads are at least 4 cycles apart, so the engine takes an event in at least one
+  cycle of two. A source that raises valid is taken within 2 x 19 = 38 cycles
+  (``unit-mib`` measures 26 with every source busy and reads back to back).
+* Reassembly. The output register loads a cycle after it is taken, so a head leaves at least
+  every 40 cycles. A port's head leaves within 14 x 40 = 560 cycles, and a kind reaches the head
+  within 10 such turns, about 5,610 cycles. A trunk kind gains at most 5,610 / 9.6 + 2 = 587
+  events in that time, so a 10-bit count (1,023) is enough with a margin of 1.7.
+* Line port. The output register also loads at least every 40 cycles. ``TX_FRAMES`` waits at
+  most three loads, 120 cycles, against at least 269 cycles between two frames on a trunk. A
+  merged source waits at most for the other merged sources and the ``TX_FRAMES`` events that
+  come meanwhile, (14 + 3) x 40 = 680 cycles on a trunk and (20 + 1) x 40 = 840 cycles on a
+  spur. That is at most 72 runts on a trunk and 12 on a spur, and a discard while the port is
+  down, which comes at most once per 64-byte frame, gives 14. An 8-bit count (255) is enough.
+
+A full count keeps its value and raises ``overflow`` (reassembly) or ``ev_lost`` (port), and the
+bound checkers fail on either. The MIB's counters are 32 bits wide and wrap, as the interface
+specification says, so a runt counter of a trunk flooded at the full rate wraps after about
+100 s.
 
 Resets and init
 ---------------

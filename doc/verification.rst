@@ -190,10 +190,14 @@ Test                 What it checks
                      a transmit reset released while the transmit clock is stopped, and the
                      shaper window of every burst (``sts_tx_active`` from the first preamble lane
                      to the last FCS lane on the pins, at most 15 ns late at either end and
-                     within 5 ns of the burst's length), after an idle line and back to back
+                     within 5 ns of the burst's length), after an idle line and back to back;
+                     then a flood of 1,500 bursts of 5 nibbles as in ``unit-trunk_mac``
 ``unit-trunk_mac``   the trunk port with the merge sublayer disabled: codec, FCS, resets, a
                      transmit reset released while the transmit clock is stopped, and the shaper
-                     window as in ``unit-spur_mac``
+                     window as in ``unit-spur_mac``; then, with the merge sublayer enabled, a
+                     flood of 6,000 bursts of 3 byte times (runts, bad SMDs, start fragments,
+                     receive switched off and on) while the event port takes each event only
+                     after 38 cycles, every count checked
 ``unit-bqm``         29 clients, arbiter bounds under a storm, allocator, queues, reference counts,
                      flush, admission with ``QUEUE_MAX_SDU``, head lengths
 ``unit-bqm_pick``    the registered pick under hold patterns of one to three cycles in four and a
@@ -219,8 +223,10 @@ Test                 What it checks
                      dropping every frame at a closed gate in one phase
 ``unit-regs``        every register with its reset value, pslverr cases, W1C against events in
                      every cycle, interrupts, an access in the first cycle after reset
-``unit-mib``         random events from 17 sources, same-counter forwarding, octet carries, the
-                     high-word latch
+``unit-mib``         random events from 19 sources, merged events of the counting sources,
+                     same-counter forwarding, octet carries, the high-word latch, and every
+                     source busy in every cycle under back-to-back reads, where no source may
+                     wait more than 38 cycles
 ``unit-time``        the PTP clock cycle by cycle against a model at four rates, set, capture,
                      offsets across second boundaries, 1PPS edge and width
 ``unit-host``        injection at edge lengths with FCS, extraction with back-pressure, pslverr
@@ -230,7 +236,11 @@ Test                 What it checks
                      continuations, lost finals and lost starts, cut and runt mPackets, empty
                      fragments, oversize, bad FCS), every byte and counter against a transaction
                      model, the three reassembly counterexamples of the merge link model, a
-                     stalled event port, a core reset with frames open, a layout-size copy
+                     stalled event port, a core reset with frames open, a layout-size copy, and
+                     a flood of empty and one-byte mPackets raising every event kind on all 14
+                     ports at once (an mPacket every 10 cycles on a trunk and every 80 on a
+                     spur) for 211,000 cycles while the event port takes each event only after
+                     38 cycles
 ``unit-qci``         the region 11 map with reset values, masks and pslverr cases, filter match
                      order and wildcards, each Qci drop reason, the blocked, invalid-rx and
                      octets-exceeded latches and their clears, filter counters, IPV classes, and
@@ -700,14 +710,16 @@ Formal
 ------
 
 ``make formal`` runs the SymbiYosys proofs in ``dv/formal``, each task with a five-minute limit.
-``reassembly.sby`` proves the reassembly unit at two ports (``NUM_PORTS`` 2) against
+``reassembly.sby`` proves the reassembly unit at two ports (``NUM_PORTS`` 2) and 3-bit pending
+counts (``CNT_W`` 3, 10 in the switch, where the proof does not finish in five minutes) against
 ``icn_reassembly_ghost``, a model of the receive rules of frame preemption that watches the same
 fragment streams. The streams are free apart from one strobe per cycle and the end statuses of
 their contract, so mPackets may nest, repeat and carry any counts and data. The proof is
-unbounded, by k-induction at depth 4 with smtbmc and yices, and takes about 10 seconds. Lemmas
+unbounded, by k-induction at depth 4 with smtbmc and yices, and takes about 20 seconds. Lemmas
 that tie the unit's context registers to the ghost's state make the properties inductive. A
 cover task of depth 12 then reaches a passed continuation byte, aborts before and after the
-first byte, an orphan continuation, a cut fragment and a drop event taken from the event port.
+first byte, an orphan continuation, a cut fragment, a drop event taken from the event port and a
+merged event that stands for more than one.
 
 =====================  ======================================================================
 Property               Statement
@@ -721,13 +733,14 @@ clean OK               a frame ends OK only if it was never aborted, every fragm
 ends once              frames opened minus frames ended (stream end or drop event) is 1 while
                        a frame is live and 0 otherwise, and an end comes only when due
 events                 each event strobe is the one the rules give, and events produced minus
-                       events taken equal what the pending counts, head slots and output
+                       the amounts taken equal what the pending counts, head slots and output
                        register hold, unless a count has overflowed
 =====================  ======================================================================
 
 The same properties are written as concurrent assertions in ``icn_reassembly_sva.sv`` and run in
 ``unit-reassembly``. Whether a pending count overflows depends on traffic rates, so it is checked
-in simulation only.
+in simulation only, by the flood of ``unit-reassembly`` at the rates of the microarchitecture
+("Event rate under a flood").
 
 Planted faults
 --------------
@@ -1092,9 +1105,27 @@ Frame preemption
   traffic.
 * A dropped final fragment keeps its reassembly context open, and the frame's cells with the
   preemptable writer, until the next start fragment or receive reset, as the rules require.
-* A link partner that floods a trunk with mPackets of a few bytes can raise reassembly events
-  faster than the MIB takes them. A pending count then overflows and the event is lost. The bound
-  checker flags it, and no test drives such a flood.
+* A link partner that flooded a trunk with mPackets of a few bytes used to raise counter events
+  faster than the MIB took them, and a pending count of the reassembly unit or a port then lost
+  events. Repeated events of one counter are now merged into one MIB update, and the counts are
+  sized for the worst rate (microarchitecture, "Event rate under a flood"). The floods of
+  ``unit-reassembly`` and ``unit-trunk_mac`` fail on the earlier design, at its first overflow
+  about 240 cycles into the reassembly flood (``a_no_overflow`` on trunk 13) and 0.5 us into the
+  trunk flood (``a_mib_no_loss``). The flood of ``unit-spur_mac`` passes on the earlier design
+  as well, because a spur raises a port event at most every 80 cycles and the earlier queue
+  passed one every 38. The sizing rests on two figures that no
+  checker watches: software reads at least 4 cycles apart and no more than 19 MIB sources. A new
+  source or a faster read path needs the calculation again, and the bound checkers would then
+  report the loss.
+* A merged source of a port's event queue sends the counter number it shows at the time of the
+  pick, so it must keep one number. The ports feed constants, and no checker tests it.
+* Found by reading, and no test drives them: with preemption disabled, a burst whose delimiter is
+  not the SFD is ignored without a count, and with it enabled, a continuation that ends before
+  its fragment count byte is ignored the same way. Neither carries a frame, but the burst leaves
+  no trace in the counters.
+* The MIB's 32-bit counters wrap, as the interface specification says. Under a flood at the full
+  rate a trunk's runt counter wraps after about 100 s, so software that wants exact totals must
+  read it more often.
 
 Timing and synthesis
 ~~~~~~~~~~~~~~~~~~~~

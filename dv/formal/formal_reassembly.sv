@@ -22,6 +22,8 @@ module formal_reassembly (
 
   localparam int NP = 2;
   localparam int KINDS = 10;
+  localparam int CNT_W = 3;
+  localparam int SUM_W = CNT_W + 2;
 
   // counter number of each event kind, in the order of the pending set
   function automatic logic [5:0] kind_counter(input int kind);
@@ -63,7 +65,8 @@ module formal_reassembly (
 
   icn_reassembly #(
       .NUM_PORTS(NP),
-      .PRESENT  (2'b11)
+      .PRESENT  (2'b11),
+      .CNT_W    (CNT_W)
   ) dut (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -95,7 +98,8 @@ module formal_reassembly (
     if (!init_q) begin
       a_mib_counter_legal : assert (!mib_valid || legal_counter(mib_counter));
       a_mib_port_present : assert (!mib_valid || mib_port < NP);
-      a_mib_no_octets : assert (mib_octets == 16'd0);
+      l_out_amount : assert (!dut.out_valid_q || dut.out_amount_q != '0);
+      a_mib_amount : assert (!mib_valid || (mib_octets != 16'd0 && mib_octets < (17'd1 << CNT_W)));
     end
   end
 
@@ -266,11 +270,12 @@ module formal_reassembly (
         c_cut : cover (o_end && o_status == ICN_RSN_RX_ERROR);
         c_drop_event_out : cover (mib_take && mib_port == p &&
                                   mib_counter == ICN_MIB_DROP_BASE + ICN_RSN_RUNT);
+        c_merged_out : cover (mib_take && mib_port == p && mib_octets > 16'd1);
       end
     end
 
-    // Pending events: produced minus emitted is what the pending set, head slot and output
-    // register hold, unless an event has ever found its count full
+    // Pending events: produced minus the amounts emitted is what the pending set, head slot and
+    // output register hold, unless an event has ever found its count full
     logic ovf_seen_q = 1'b0;
     always_ff @(posedge clk)
       ovf_seen_q <= !init_q && (ovf_seen_q || dut.g_port[p].g_present.overflow);
@@ -287,32 +292,39 @@ module formal_reassembly (
     assign produced[8] = ev_drop && ev_drop_reason == ICN_RSN_RX_ERROR;
     assign produced[9] = ev_drop && ev_drop_reason == ICN_RSN_RUNT;
 
-    wire       head_valid = dut.g_port[p].g_present.u_pend.head_valid;
-    wire [5:0] head_counter = dut.g_port[p].g_present.u_pend.head_counter;
+    wire             head_valid = dut.g_port[p].g_present.u_pend.head_valid;
+    wire [      5:0] head_counter = dut.g_port[p].g_present.u_pend.head_counter;
+    wire [CNT_W-1:0] head_amount = dut.g_port[p].g_present.u_pend.head_amount;
 
     always_comb begin
       if (!init_q) begin
         a_drop_reason_known : assert (!ev_drop || (|produced[9:4]));
         l_head_legal : assert (!head_valid || legal_counter(head_counter));
+        l_head_amount : assert (!head_valid || head_amount != '0);
       end
     end
 
     for (genvar k = 0; k < KINDS; k++) begin : g_kind
-      logic [3:0] produced_q = 4'd0;
-      logic [3:0] emitted_q = 4'd0;
+      logic [SUM_W-1:0] produced_q = '0;
+      logic [SUM_W-1:0] emitted_q = '0;
+
+      wire emit_now = mib_take && mib_port == p && mib_counter == kind_counter(k);
+      wire out_here = dut.out_valid_q && dut.out_port_q == p && dut.out_counter_q == kind_counter(k);
 
       always_ff @(posedge clk) begin
-        produced_q <= init_q ? 4'd0 : produced_q + 4'(produced[k]);
-        emitted_q  <= init_q ? 4'd0 :
-            emitted_q + 4'(mib_take && mib_port == p && mib_counter == kind_counter(k));
+        produced_q <= init_q ? '0 : produced_q + SUM_W'(produced[k]);
+        emitted_q  <= init_q ? '0 : emitted_q + (emit_now ? SUM_W'(mib_octets) : '0);
       end
 
-      wire [3:0] held = 4'(dut.g_port[p].g_present.u_pend.pnd_count_q[3*k+:3]) +
-          4'(head_valid && head_counter == kind_counter(k)) +
-          4'(dut.out_valid_q && dut.out_port_q == p && dut.out_counter_q == kind_counter(k));
+      wire [SUM_W-1:0] held = SUM_W'(dut.g_port[p].g_present.u_pend.pnd_count_q[CNT_W*k+:CNT_W]) +
+          (head_valid && head_counter == kind_counter(k) ? SUM_W'(head_amount) : '0) +
+          (out_here ? SUM_W'(dut.out_amount_q) : '0);
+
+      wire [CNT_W-1:0] count = dut.g_port[p].g_present.u_pend.pnd_count_q[CNT_W*k+:CNT_W];
 
       always_comb begin
         if (!init_q) begin
+          l_nonzero : assert (dut.g_port[p].g_present.u_pend.pnd_nonzero_q[k] == (count != '0));
           a_events_kept : assert (ovf_seen_q || produced_q - emitted_q == held);
         end
       end

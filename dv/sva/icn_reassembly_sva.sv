@@ -187,13 +187,16 @@ module icn_reassembly_port_sva (
 
 endmodule
 
-module icn_reassembly_pend_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       head_valid,
-    input logic [5:0] head_counter,
-    input logic       head_take,
-    input logic       overflow
+module icn_reassembly_pend_sva #(
+    parameter int CNT_W = 10
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             head_valid,
+    input logic [      5:0] head_counter,
+    input logic [CNT_W-1:0] head_amount,
+    input logic             head_take,
+    input logic             overflow
 );
 
   `include "icn_drop_reasons.vh"
@@ -208,7 +211,10 @@ module icn_reassembly_pend_sva (
 
   a_head_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid && !head_take |=> head_valid && $stable(head_counter));
+      head_valid && !head_take |=> head_valid && $stable(head_counter) && $stable(head_amount));
+
+  a_head_amount :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> head_amount != '0);
 
   a_head_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -225,7 +231,8 @@ endmodule
 
 module icn_reassembly_sva #(
     parameter int                   NUM_PORTS = 14,
-    parameter logic [NUM_PORTS-1:0] PRESENT   = '1
+    parameter logic [NUM_PORTS-1:0] PRESENT   = '1,
+    parameter int                   CNT_W     = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -275,15 +282,16 @@ module icn_reassembly_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       mib_valid |-> mib_port < NUM_PORTS && PRESENT[mib_port]);
 
-  a_mib_no_octets :
-  assert property (@(posedge clk) disable iff (!rst_n) mib_valid |-> mib_octets == 16'd0);
+  a_mib_amount :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mib_valid |-> mib_octets != 16'd0 && mib_octets < (17'd1 << CNT_W));
 
   wire mib_take = mib_valid && mib_ready;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     if (PRESENT[p]) begin : g_present
       // Events produced minus events taken is what the pending set, its head slot and the
-      // output register hold. Counts wrap at 16, above the 9 a port can hold.
+      // output register hold. The sums wrap two bits above what a port can hold.
       wire [KINDS-1:0] produced = {
         g_port[p].g_present.ev_drop && g_port[p].g_present.ev_drop_reason == ICN_RSN_RUNT,
         g_port[p].g_present.ev_drop && g_port[p].g_present.ev_drop_reason == ICN_RSN_RX_ERROR,
@@ -298,23 +306,30 @@ module icn_reassembly_sva #(
       };
 
       for (genvar k = 0; k < KINDS; k++) begin : g_kind
-        logic [3:0] produced_q;
-        logic [3:0] taken_q;
+        localparam int SUM_W = CNT_W + 2;
+
+        logic [SUM_W-1:0] produced_q;
+        logic [SUM_W-1:0] taken_q;
+
+        wire taken_now = mib_take && mib_port == p && mib_counter == kind_counter(k);
 
         always_ff @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            produced_q <= 4'd0;
-            taken_q    <= 4'd0;
+            produced_q <= '0;
+            taken_q    <= '0;
           end else begin
-            produced_q <= produced_q + 4'(produced[k]);
-            taken_q <= taken_q + 4'(mib_take && mib_port == p && mib_counter == kind_counter(k));
+            produced_q <= produced_q + SUM_W'(produced[k]);
+            taken_q    <= taken_q + (taken_now ? SUM_W'(mib_octets) : '0);
           end
         end
 
-        wire [3:0] held = 4'(g_port[p].g_present.u_pend.pnd_count_q[3*k+:3]) +
-            4'(g_port[p].g_present.u_pend.head_valid &&
-               g_port[p].g_present.u_pend.head_counter == kind_counter(k)) +
-            4'(mib_valid && mib_port == p && mib_counter == kind_counter(k));
+        wire head_here = g_port[p].g_present.u_pend.head_valid &&
+            g_port[p].g_present.u_pend.head_counter == kind_counter(k);
+        wire out_here = mib_valid && mib_port == p && mib_counter == kind_counter(k);
+
+        wire [SUM_W-1:0] held = SUM_W'(g_port[p].g_present.u_pend.pnd_count_q[CNT_W*k+:CNT_W]) +
+            (head_here ? SUM_W'(g_port[p].g_present.u_pend.head_amount) : '0) +
+            (out_here ? SUM_W'(mib_octets) : '0);
 
         a_events_kept :
         assert property (@(posedge clk) disable iff (!rst_n) produced_q - taken_q == held);
@@ -330,11 +345,16 @@ endmodule
 
 bind icn_reassembly_port icn_reassembly_port_sva u_sva (.*);
 
-bind icn_reassembly_pend icn_reassembly_pend_sva u_sva (.*);
+bind icn_reassembly_pend icn_reassembly_pend_sva #(
+    .CNT_W(CNT_W)
+) u_sva (
+    .*
+);
 
 bind icn_reassembly icn_reassembly_sva #(
     .NUM_PORTS(NUM_PORTS),
-    .PRESENT  (PRESENT)
+    .PRESENT  (PRESENT),
+    .CNT_W    (CNT_W)
 ) u_sva (
     .*
 );

@@ -647,7 +647,20 @@ module icn_spur_port #(
   // ---------------------------------------------------------------------------------------
   // Counter events
 
-  localparam NUM_EV = 16;
+  // receive drops split by reason, so that each reason has a merged count of its own
+  wire ev_drop_runt = ev_rx_drop && ev_rx_drop_reason == ICN_RSN_RUNT;
+  wire ev_drop_rx_error = ev_rx_drop && ev_rx_drop_reason == ICN_RSN_RX_ERROR;
+  wire ev_drop_rx_disabled = ev_rx_drop && ev_rx_drop_reason == ICN_RSN_RX_DISABLED;
+  wire ev_drop_rx_reset = ev_rx_drop && ev_rx_drop_reason == ICN_RSN_RX_RESET;
+  wire ev_drop_jabber = ev_rx_drop && ev_rx_drop_reason == ICN_RSN_JABBER;
+  wire ev_drop_rx_timeout = ev_rx_drop && ev_rx_drop_reason == ICN_RSN_RX_TIMEOUT;
+  wire ev_drop_other = ev_rx_drop &&
+      !(ev_drop_runt || ev_drop_rx_error || ev_drop_rx_disabled || ev_drop_rx_reset ||
+        ev_drop_jabber || ev_drop_rx_timeout);
+
+  localparam NUM_EV = 22;
+  localparam [NUM_EV-1:0] EV_ONE = 1;
+  localparam [NUM_EV-1:0] EV_SINGLE = (EV_ONE << 9) | EV_ONE;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // checked by the bound assertions
@@ -655,7 +668,8 @@ module icn_spur_port #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   icn_mac_mib_queue #(
-      .NUM_SRC(NUM_EV)
+      .NUM_SRC   (NUM_EV),
+      .SINGLE_SRC(EV_SINGLE)
   ) u_mib_queue (
       .clk(clk_core),
       .rst_n(rst_core_n),
@@ -675,7 +689,13 @@ module icn_spur_port #(
         ev_tx_frame,
         ev_rx_reenable,
         ev_rx_cutoff,
-        ev_rx_drop
+        ev_drop_runt,
+        ev_drop_rx_error,
+        ev_drop_rx_disabled,
+        ev_drop_rx_reset,
+        ev_drop_jabber,
+        ev_drop_rx_timeout,
+        ev_drop_other
       }),
       .ev_counter({
         ICN_MIB_MM_VERIFY_FAIL,
@@ -693,8 +713,15 @@ module icn_spur_port #(
         ICN_MIB_TX_FRAMES,
         ICN_MIB_RX_REENABLE,
         ICN_MIB_RX_CUTOFF,
+        ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_RUNT},
+        ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_RX_ERROR},
+        ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_RX_DISABLED},
+        ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_RX_RESET},
+        ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_JABBER},
+        ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_RX_TIMEOUT},
         ICN_MIB_DROP_BASE + {1'b0, ev_rx_drop_reason}
       }),
+      // a single drop of another reason stands for one event
       .ev_octets({
         16'd0,
         16'd0,
@@ -711,7 +738,13 @@ module icn_spur_port #(
         ev_tx_octets,
         16'd0,
         16'd0,
-        16'd0
+        16'd0,
+        16'd0,
+        16'd0,
+        16'd0,
+        16'd0,
+        16'd0,
+        16'd1
       }),
       .mib_valid(mib_valid),
       .mib_ready(mib_ready),

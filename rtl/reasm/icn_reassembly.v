@@ -1,11 +1,13 @@
 // Preemptable frame reassembly of every line port. Each present port has its own context that
 // turns the port's fragment stream into a receive stream for its preemptable writer, and its own
 // pending set for counter events. One round-robin arbiter moves the ports' events into a
-// single output register in front of the event port.
+// single output register in front of the event port. An event carries in its octet field the
+// number of events of its counter that it stands for.
 
 module icn_reassembly #(
     parameter                 NUM_PORTS = 14,
-    parameter [NUM_PORTS-1:0] PRESENT   = {NUM_PORTS{1'b1}}
+    parameter [NUM_PORTS-1:0] PRESENT   = {NUM_PORTS{1'b1}},
+    parameter                 CNT_W     = 10
 ) (
     input wire clk,
     input wire rst_n,
@@ -43,9 +45,10 @@ module icn_reassembly #(
 
   localparam PORT_IDX_W = ICN_PORT_W;
 
-  wire [  NUM_PORTS-1:0] head_valid;
-  wire [6*NUM_PORTS-1:0] head_counter;
-  wire [  NUM_PORTS-1:0] head_take;
+  wire [      NUM_PORTS-1:0] head_valid;
+  wire [    6*NUM_PORTS-1:0] head_counter;
+  wire [CNT_W*NUM_PORTS-1:0] head_amount;
+  wire [      NUM_PORTS-1:0] head_take;
 
   // Per-port contexts and pending sets
   genvar p;
@@ -89,7 +92,9 @@ module icn_reassembly #(
         wire overflow;
         /* verilator lint_on UNUSEDSIGNAL */
 
-        icn_reassembly_pend u_pend (
+        icn_reassembly_pend #(
+            .CNT_W(CNT_W)
+        ) u_pend (
             .clk           (clk),
             .rst_n         (rst_n),
             .ev_frag_rx    (ev_frag_rx),
@@ -100,18 +105,20 @@ module icn_reassembly #(
             .ev_drop_reason(ev_drop_reason),
             .head_valid    (head_valid[p]),
             .head_counter  (head_counter[6*p+:6]),
+            .head_amount   (head_amount[CNT_W*p+:CNT_W]),
             .head_take     (head_take[p]),
             .overflow      (overflow)
         );
 
       end else begin : g_absent
-        assign prx_valid[p]        = 1'b0;
-        assign prx_data[8*p+:8]    = 8'd0;
-        assign prx_first[p]        = 1'b0;
-        assign prx_end[p]          = 1'b0;
-        assign prx_status[5*p+:5]  = 5'd0;
-        assign head_valid[p]       = 1'b0;
-        assign head_counter[6*p+:6] = 6'd0;
+        assign prx_valid[p]                = 1'b0;
+        assign prx_data[8*p+:8]            = 8'd0;
+        assign prx_first[p]                = 1'b0;
+        assign prx_end[p]                  = 1'b0;
+        assign prx_status[5*p+:5]          = 5'd0;
+        assign head_valid[p]               = 1'b0;
+        assign head_counter[6*p+:6]        = 6'd0;
+        assign head_amount[CNT_W*p+:CNT_W] = {CNT_W{1'b0}};
 
         /* verilator lint_off UNUSEDSIGNAL */
         wire absent_inputs = &{frag_sof[p], frag_cont[p], frag_fcnt[2*p+:2], frag_ccnt[2*p+:2],
@@ -127,6 +134,7 @@ module icn_reassembly #(
   reg                   out_valid_q;
   reg  [PORT_IDX_W-1:0] out_port_q;
   reg  [           5:0] out_counter_q;
+  reg  [     CNT_W-1:0] out_amount_q;
 
   wire [ NUM_PORTS-1:0] arb_grant;
   wire [PORT_IDX_W-1:0] arb_grant_idx;
@@ -147,13 +155,18 @@ module icn_reassembly #(
 
   assign head_take = out_valid_q ? {NUM_PORTS{1'b0}} : arb_grant;
 
-  // counter of the granted head
-  reg     [5:0] arb_counter;
-  integer       mux_index;
+  // counter and amount of the granted head
+  reg     [      5:0] arb_counter;
+  reg     [CNT_W-1:0] arb_amount;
+  integer             mux_index;
   always @(*) begin
     arb_counter = 6'd0;
-    for (mux_index = 0; mux_index < NUM_PORTS; mux_index = mux_index + 1)
+    arb_amount  = {CNT_W{1'b0}};
+    for (mux_index = 0; mux_index < NUM_PORTS; mux_index = mux_index + 1) begin
       arb_counter = arb_counter | (head_counter[6*mux_index+:6] & {6{arb_grant[mux_index]}});
+      arb_amount = arb_amount |
+          (head_amount[CNT_W*mux_index+:CNT_W] & {CNT_W{arb_grant[mux_index]}});
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -161,10 +174,12 @@ module icn_reassembly #(
       out_valid_q   <= 1'b0;
       out_port_q    <= {PORT_IDX_W{1'b0}};
       out_counter_q <= 6'd0;
+      out_amount_q  <= {CNT_W{1'b0}};
     end else if (!out_valid_q) begin
       out_valid_q   <= arb_grant_valid;
       out_port_q    <= arb_grant_idx;
       out_counter_q <= arb_counter;
+      out_amount_q  <= arb_amount;
     end else if (mib_ready) begin
       out_valid_q <= 1'b0;
     end
@@ -173,6 +188,6 @@ module icn_reassembly #(
   assign mib_valid   = out_valid_q;
   assign mib_port    = out_port_q;
   assign mib_counter = out_counter_q;
-  assign mib_octets  = 16'd0;
+  assign mib_octets  = {{(16 - CNT_W) {1'b0}}, out_amount_q};
 
 endmodule

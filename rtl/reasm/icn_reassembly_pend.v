@@ -1,9 +1,11 @@
-// Pending counter events of one port. Each kind of event has its own small count, so events
-// that come in the same cycle never contend, and one event at a time moves into a head slot
-// that the unit's event arbiter takes from. The slot refills only while empty, so a port offers
-// at most one event every two cycles.
+// Pending counter events of one port. Each kind of event has its own saturating count, so events
+// that come in the same cycle never contend. A round-robin pick moves the whole count of one kind
+// into the head slot, and the MIB adds it to the counter in one update, so repeated events of a
+// kind cost one event-port slot however many they are.
 
-module icn_reassembly_pend (
+module icn_reassembly_pend #(
+    parameter CNT_W = 10
+) (
     input wire clk,
     input wire rst_n,
 
@@ -16,9 +18,10 @@ module icn_reassembly_pend (
     input wire [4:0] ev_drop_reason,
 
     // head slot
-    output reg        head_valid,
-    output reg  [5:0] head_counter,
-    input  wire       head_take,
+    output reg              head_valid,
+    output reg  [      5:0] head_counter,
+    output reg  [CNT_W-1:0] head_amount,
+    input  wire             head_take,
 
     // an event found its count full
     output wire overflow
@@ -31,12 +34,12 @@ module icn_reassembly_pend (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam KINDS = 10;
-  localparam CNT_W = 3;
+  localparam KIND_W = 4;
   localparam [CNT_W-1:0] CNT_ZERO = {CNT_W{1'b0}};
   localparam [CNT_W-1:0] CNT_ONE = 1;
   localparam [CNT_W-1:0] CNT_FULL = {CNT_W{1'b1}};
 
-  // Kinds, lowest first out
+  // Kinds
   localparam K_FRAG_RX = 0;
   localparam K_SMD_ERROR = 1;
   localparam K_ASS_ERROR = 2;
@@ -80,24 +83,44 @@ module icn_reassembly_pend (
   assign pnd_add[K_DROP_RX_ERROR]   = ev_drop && ev_drop_reason == ICN_RSN_RX_ERROR;
   assign pnd_add[K_DROP_RUNT]       = ev_drop && ev_drop_reason == ICN_RSN_RUNT;
 
-  // Counts
+  // Counts, with a nonzero flag kept beside each so the pick starts from flops
   reg  [KINDS*CNT_W-1:0] pnd_count_q;
-  wire [      KINDS-1:0] pnd_nonzero;
+  reg  [      KINDS-1:0] pnd_nonzero_q;
   wire [      KINDS-1:0] pnd_full;
 
-  // lowest pending kind, moved to the head slot while it is empty
-  wire [      KINDS-1:0] pnd_pick = pnd_nonzero & (~pnd_nonzero + {{(KINDS - 1) {1'b0}}, 1'b1});
-  reg  [            5:0] pnd_pick_counter;
-  integer pick_index;
+  // Kind pick, round robin
+  wire [      KINDS-1:0] pnd_pick;
+  wire [     KIND_W-1:0] pnd_pick_idx;
+  wire                   pnd_pick_valid;
+  wire                   pnd_refill = !head_valid && pnd_pick_valid;
+
+  icn_arb_rr #(
+      .N    (KINDS),
+      .IDX_W(KIND_W)
+  ) u_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (pnd_nonzero_q),
+      .advance    (!head_valid),
+      .grant      (pnd_pick),
+      .grant_idx  (pnd_pick_idx),
+      .grant_valid(pnd_pick_valid)
+  );
+
+  reg     [      5:0] pnd_pick_counter;
+  reg     [CNT_W-1:0] pnd_pick_amount;
+  integer             pick_index;
 
   always @(*) begin
     pnd_pick_counter = 6'd0;
+    pnd_pick_amount  = CNT_ZERO;
     for (pick_index = 0; pick_index < KINDS; pick_index = pick_index + 1) begin
       pnd_pick_counter = pnd_pick_counter | (kind_counter(pick_index) & {6{pnd_pick[pick_index]}});
+      pnd_pick_amount = pnd_pick_amount |
+          (pnd_count_q[CNT_W*pick_index+:CNT_W] & {CNT_W{pnd_pick[pick_index]}});
     end
   end
 
-  wire pnd_refill = !head_valid && (|pnd_nonzero);
   wire [KINDS-1:0] pnd_sub = pnd_refill ? pnd_pick : {KINDS{1'b0}};
 
   assign overflow = |(pnd_add & pnd_full & ~pnd_sub);
@@ -109,15 +132,21 @@ module icn_reassembly_pend (
     for (kind = 0; kind < KINDS; kind = kind + 1) begin : g_kind
       wire [CNT_W-1:0] count = pnd_count_q[CNT_W*kind+:CNT_W];
 
-      assign pnd_nonzero[kind] = (count != CNT_ZERO);
-      assign pnd_full[kind]    = (count == CNT_FULL);
+      assign pnd_full[kind] = (count == CNT_FULL);
 
-      // a full count keeps its value, and the lost event raises overflow
+      // A count moved to the head restarts from the event of the same cycle. A full count
+      // keeps its value, and the lost event raises overflow.
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) pnd_count_q[CNT_W*kind+:CNT_W] <= CNT_ZERO;
-        else if (pnd_add[kind] && !pnd_sub[kind] && !pnd_full[kind])
+        if (!rst_n) begin
+          pnd_count_q[CNT_W*kind+:CNT_W] <= CNT_ZERO;
+          pnd_nonzero_q[kind]            <= 1'b0;
+        end else if (pnd_sub[kind]) begin
+          pnd_count_q[CNT_W*kind+:CNT_W] <= pnd_add[kind] ? CNT_ONE : CNT_ZERO;
+          pnd_nonzero_q[kind]            <= pnd_add[kind];
+        end else if (pnd_add[kind] && !pnd_full[kind]) begin
           pnd_count_q[CNT_W*kind+:CNT_W] <= count + CNT_ONE;
-        else if (!pnd_add[kind] && pnd_sub[kind]) pnd_count_q[CNT_W*kind+:CNT_W] <= count - CNT_ONE;
+          pnd_nonzero_q[kind]            <= 1'b1;
+        end
       end
     end
   endgenerate
@@ -127,12 +156,19 @@ module icn_reassembly_pend (
     if (!rst_n) begin
       head_valid   <= 1'b0;
       head_counter <= 6'd0;
+      head_amount  <= CNT_ZERO;
     end else if (head_take) begin
       head_valid <= 1'b0;
     end else if (pnd_refill) begin
       head_valid   <= 1'b1;
       head_counter <= pnd_pick_counter;
+      head_amount  <= pnd_pick_amount;
     end
   end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the one-hot grant selects
+  wire [KIND_W-1:0] pnd_pick_idx_unused = pnd_pick_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

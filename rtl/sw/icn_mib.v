@@ -1,12 +1,14 @@
 // Counter RAM and increment engine.
 // Events are taken in round robin into a short queue, and the engine performs one read-modify-write
-// per cycle. The counters sit in four RAM banks selected by the low two bits of the counter number,
+// per cycle. A source marked in COUNT_SRC sends merged events, whose octet field holds the amount
+// to add to any counter other than the frame counters. The counters sit in four RAM banks selected by the low two bits of the counter number,
 // two counters to a 64-bit row, so the three words of a frame counter and its octet pair land in
 // three different banks and are updated together in one pass. Rows still on their way to the RAM
 // are forwarded to younger events, and software reads borrow the read ports for one cycle.
 
 module icn_mib #(
-    parameter NUM_SRC = 18
+    parameter               NUM_SRC   = 18,
+    parameter [NUM_SRC-1:0] COUNT_SRC = {NUM_SRC{1'b0}}
 ) (
     input  wire clk,
     input  wire rst_n,
@@ -40,7 +42,7 @@ module icn_mib #(
   localparam PW = ICN_PORT_W;
   localparam CW = ICN_MIB_CNT_W;
   localparam OW = ICN_MIB_OCT_W;
-  localparam EV_W = PW + CW + OW;
+  localparam EV_W = 1 + PW + CW + OW;
   localparam BANKS = 4;
   localparam ROW_W = PW + CW - 3;
   localparam RW = 64;
@@ -93,7 +95,10 @@ module icn_mib #(
   assign ev_ready = arb_grant & {NUM_SRC{queue_push_ok}};
 
   wire [EV_W-1:0] queue_wr_data = {
-    ev_port[PW*arb_grant_idx+:PW], ev_counter[CW*arb_grant_idx+:CW], ev_octets[OW*arb_grant_idx+:OW]
+    COUNT_SRC[arb_grant_idx],
+    ev_port[PW*arb_grant_idx+:PW],
+    ev_counter[CW*arb_grant_idx+:CW],
+    ev_octets[OW*arb_grant_idx+:OW]
   };
   wire queue_rd_valid;
   wire queue_rd_ready;
@@ -150,6 +155,7 @@ module icn_mib #(
   wire [PW-1:0] s0_port = queue_rd_data[OW+CW+:PW];
   wire [CW-1:0] s0_counter = queue_rd_data[OW+:CW];
   wire [OW-1:0] s0_octets = queue_rd_data[0+:OW];
+  wire          s0_merged = queue_rd_data[OW+CW+PW];
   wire          s0_group = (s0_counter == ICN_MIB_RX_FRAMES) || (s0_counter == ICN_MIB_TX_FRAMES);
   wire          s0_valid = queue_rd_valid && init_done && !cfg_issue;
   wire [CW-1:0] s0_word_lo = s0_counter + 1'b1;
@@ -172,7 +178,10 @@ module icn_mib #(
       s0_kind[2*dec_bank+:2]        = KIND_ONE;
       s0_row[ROW_W*dec_bank+:ROW_W] = {s0_port, s0_counter[CW-1:3]};
       s0_lane[dec_bank]             = s0_counter[2];
-      if (s0_counter[1:0] == dec_bank[1:0]) s0_active[dec_bank] = s0_valid;
+      if (s0_counter[1:0] == dec_bank[1:0]) begin
+        s0_active[dec_bank] = s0_valid;
+        if (s0_merged && !s0_group) s0_kind[2*dec_bank+:2] = KIND_OCTETS;
+      end
       if (s0_group && (s0_word_lo[1:0] == dec_bank[1:0])) begin
         s0_active[dec_bank]           = s0_valid;
         s0_kind[2*dec_bank+:2]        = KIND_OCTETS;

@@ -75,6 +75,11 @@ module icn_switch #(
   localparam MIB_SRC_SCHED = 4;
   localparam MIB_SRC_PORT = 5;
   localparam MIB_NUM_SRC = MIB_SRC_PORT + NL;
+
+  // the sources that merge repeated events of one counter
+  localparam [MIB_NUM_SRC-1:0] MIB_SRC_ONE = 1;
+  localparam [MIB_NUM_SRC-1:0] MIB_COUNT_SRC = ({MIB_NUM_SRC{1'b1}} << MIB_SRC_PORT) |
+      (MIB_SRC_ONE << MIB_SRC_REASM);
   localparam TICK_1MS_CYCLES = 400000;
 
   // regions served by a unit: global, ports, counters, FDB, VLAN, buffer, host, time, scheduled
@@ -1512,7 +1517,8 @@ module icn_switch #(
 
   // Counters
   icn_mib #(
-      .NUM_SRC(MIB_NUM_SRC)
+      .NUM_SRC  (MIB_NUM_SRC),
+      .COUNT_SRC(MIB_COUNT_SRC)
   ) u_mib (
       .clk       (clk_core),
       .rst_n     (core_rst_n),

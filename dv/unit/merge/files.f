@@ -18,6 +18,7 @@ rtl/mac/icn_mac_merge_verify.v
 rtl/mac/icn_mac_merge.v
 rtl/mac/icn_mac_tx_line.v
 rtl/mac/icn_spur_tx_guard.v
+rtl/common/icn_arb_rr.v
 rtl/mac/icn_mac_mib_queue.v
 rtl/ts/icn_ts_rx_capture.v
 rtl/ts/icn_ts_tx_capture.v

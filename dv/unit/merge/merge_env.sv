@@ -437,7 +437,11 @@ module merge_env #(
   bit [21:0] mib_exp[$];
 
   always @(posedge clk_core) begin
-    if (mib_valid && mib_ready) mib_got.push_back({mib_counter, mib_octets});
+    // a merged event of another counter stands for as many events as its octet field says
+    if (mib_valid && mib_ready) begin
+      if (int'(mib_counter) == MIB_TX_FRAMES) mib_got.push_back({mib_counter, mib_octets});
+      else repeat (int'(mib_octets)) mib_got.push_back({mib_counter, 16'd0});
+    end
     mib_ready <= ($urandom_range(0, 3) != 0);
   end
 

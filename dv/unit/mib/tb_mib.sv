@@ -14,6 +14,12 @@ module tb_mib;
   localparam DROP_BASE = 32;
   localparam DROP_COUNT = 23;
 
+  // sources that merge events, as at the top level: the reassembly unit and the line ports
+  localparam logic [NUM_SRC-1:0] COUNT_SRC = 19'b111_1111_1111_1110_1000;
+
+  // longest wait of a source for its event to be taken, as stated for the event ports
+  localparam MIB_WAIT = 2 * NUM_SRC;
+
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int   cyc = 0;
@@ -37,7 +43,8 @@ module tb_mib;
   logic cfg_err;
 
   icn_mib #(
-      .NUM_SRC(NUM_SRC)
+      .NUM_SRC  (NUM_SRC),
+      .COUNT_SRC(COUNT_SRC)
   ) u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -80,9 +87,11 @@ module tb_mib;
     if (history[p][w].size() > 64) void'(history[p][w].pop_front());
   endfunction
 
-  function automatic void model_event(int p, int c, logic [15:0] octets);
-    model_set(p, c, model[p][c] + 1);
-    if (c == RX_FRAMES || c == TX_FRAMES) begin
+  // A merged event adds its octet field to any counter other than the frame counters
+  function automatic void model_event(int src, int p, int c, logic [15:0] octets);
+    automatic bit group = (c == RX_FRAMES || c == TX_FRAMES);
+    model_set(p, c, model[p][c] + ((COUNT_SRC[src] && !group) ? 32'(octets) : 32'd1));
+    if (group) begin
       automatic logic [63:0] pair = {model[p][c+2], model[p][c+1]} + 64'(octets);
       model_set(p, c + 1, pair[31:0]);
       if (pair[63:32] != model[p][c+2]) model_set(p, c + 2, pair[63:32]);
@@ -103,6 +112,7 @@ module tb_mib;
   typedef enum {
     MODE_OFF,
     MODE_RANDOM,
+    MODE_FULL,
     MODE_HOT
   } mode_e;
 
@@ -128,6 +138,8 @@ module tb_mib;
       else if (pick < 75) c = $urandom_range(6, LAST_NAMED);
       else c = $urandom_range(DROP_BASE, DROP_BASE + DROP_COUNT - 1);
       o = ($urandom_range(0, 3) == 0) ? 16'($urandom) : 16'($urandom_range(64, 1522));
+      if (COUNT_SRC[i] && c != RX_FRAMES && c != TX_FRAMES)
+        o = ($urandom_range(0, 1) != 0) ? 16'd1 : 16'($urandom_range(2, 1023));
     end
     ev_port[4*i+:4] = 4'(p);
     ev_counter[6*i+:6] = 6'(c);
@@ -137,11 +149,17 @@ module tb_mib;
   // Handshakes are final at the falling edge, and sources move after the rising edge
   logic [NUM_SRC-1:0] take = '0;
 
+  int wait_cycles[NUM_SRC];
+  int wait_max = 0;
+
   always @(negedge clk) begin
     take = ev_valid & ev_ready;
     for (int i = 0; i < NUM_SRC; i++) begin
+      if (ev_valid[i]) wait_cycles[i]++;
       if (take[i]) begin
         taken_total++;
+        if (wait_cycles[i] > wait_max) wait_max = wait_cycles[i];
+        wait_cycles[i] = 0;
       end
     end
   end
@@ -150,12 +168,12 @@ module tb_mib;
     #0.2;
     for (int i = 0; i < NUM_SRC; i++) begin
       if (take[i]) begin
-        model_event(ev_port[4*i+:4], ev_counter[6*i+:6], ev_octets[16*i+:16]);
+        model_event(i, ev_port[4*i+:4], ev_counter[6*i+:6], ev_octets[16*i+:16]);
         ev_valid[i] = 1'b0;
         src_budget[i]--;
       end
       if (!ev_valid[i] && src_mode != MODE_OFF && src_budget[i] > 0) begin
-        if (src_mode == MODE_HOT || $urandom_range(0, 3) != 0) begin
+        if (src_mode != MODE_RANDOM || $urandom_range(0, 3) != 0) begin
           new_event(i);
           ev_valid[i] = 1'b1;
         end
@@ -388,6 +406,17 @@ module tb_mib;
     drain();
     check_all("after random traffic");
     $display("random phase: %0d events", taken_total);
+
+    // Every source offers an event in every cycle while software reads back to back. No source
+    // may wait longer than the bound the event ports are sized for.
+    wait_max = 0;
+    start(MODE_FULL, 1000);
+    while (busy_sources()) random_read_check();
+    drain();
+    check_all("after full load");
+    $display("full load: longest wait %0d cycles, bound %0d", wait_max, MIB_WAIT);
+    if (wait_max > MIB_WAIT)
+      fail($sformatf("a source waited %0d cycles, above %0d", wait_max, MIB_WAIT));
 
     // Every source on one counter, back to back, until the octet low word carries
     hot_port = 5;

@@ -11,7 +11,7 @@ module tb_reassembly;
   localparam int NP = 14;
   localparam logic [NP-1:0] LAYOUT = 14'b01_0000_0000_1111;
   localparam int FRAME_MAX = 1522;
-  localparam int CYCLE_LIMIT = 3_000_000;
+  localparam int CYCLE_LIMIT = 4_000_000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -297,6 +297,7 @@ module tb_reassembly;
   mpkt_t send_q[NP][$];
   int byte_gap_max = 3;
   int start_spacing = 270;
+  int port_spacing[NP];
   bit dense = 0;
   bit driving[NP];
 
@@ -308,7 +309,8 @@ module tb_reassembly;
       m = send_q[p].pop_front();
       driving[p] = 1'b1;
       repeat ($urandom_range(1, 4)) @(posedge clk);
-      while (cycle - last_start < start_spacing) @(posedge clk);
+      while (cycle - last_start < start_spacing || cycle - last_start < port_spacing[p])
+        @(posedge clk);
       last_start = cycle;
       if (!m.lone) begin
         d_sof[p]  <= 1'b1;
@@ -404,26 +406,47 @@ module tb_reassembly;
     end
   end
 
-  // Counter events of both units
+  // Counter events of both units. An event adds its octet field to its counter.
   int counted[NP][64];
   int lay_counted[NP][64];
   int ready_pct = 100;
   int max_pending = 0;
 
+  // With slow_ready set, an event is taken only in the last cycle of the MIB's worst wait
+  localparam int MIB_WAIT = 38;
+  bit slow_ready = 0;
+  int mib_age = 0;
+  int lay_mib_age = 0;
+
   always @(posedge clk) begin
     if (rst_n) begin
-      if (mib_valid && mib_ready) counted[mib_port][mib_counter]++;
-      if (lay_mib_valid && lay_mib_ready) lay_counted[lay_mib_port][lay_mib_counter]++;
+      if (mib_valid && mib_ready) counted[mib_port][mib_counter] += int'(mib_octets);
+      if (lay_mib_valid && lay_mib_ready)
+        lay_counted[lay_mib_port][lay_mib_counter] += int'(lay_mib_octets);
     end
-    mib_ready     <= ($urandom_range(0, 99) < ready_pct);
-    lay_mib_ready <= ($urandom_range(0, 99) < ready_pct);
+    mib_age = (mib_valid && !mib_ready) ? mib_age + 1 : 0;
+    lay_mib_age = (lay_mib_valid && !lay_mib_ready) ? lay_mib_age + 1 : 0;
+    if (slow_ready) begin
+      mib_ready     <= (mib_age >= MIB_WAIT - 1);
+      lay_mib_ready <= (lay_mib_age >= MIB_WAIT - 1);
+    end else begin
+      mib_ready     <= ($urandom_range(0, 99) < ready_pct);
+      lay_mib_ready <= ($urandom_range(0, 99) < ready_pct);
+    end
   end
 
-  // deepest pending count seen on trunk 12
+  // deepest pending count seen on any port
+  localparam int PEND_W = 10;
+
   always @(posedge clk) begin
     for (int k = 0; k < 10; k++) begin
-      if (rst_n && int'(dut.g_port[12].g_present.u_pend.pnd_count_q[3*k+:3]) > max_pending)
-        max_pending = int'(dut.g_port[12].g_present.u_pend.pnd_count_q[3*k+:3]);
+      int depth;
+      depth = int'(dut.g_port[12].g_present.u_pend.pnd_count_q[PEND_W*k+:PEND_W]);
+      if (rst_n && depth > max_pending) max_pending = depth;
+      depth = int'(dut.g_port[13].g_present.u_pend.pnd_count_q[PEND_W*k+:PEND_W]);
+      if (rst_n && depth > max_pending) max_pending = depth;
+      depth = int'(dut.g_port[0].g_present.u_pend.pnd_count_q[PEND_W*k+:PEND_W]);
+      if (rst_n && depth > max_pending) max_pending = depth;
     end
   end
 
@@ -702,6 +725,48 @@ module tb_reassembly;
     return counted[p][c] - marked[c];
   endfunction
 
+  // Flood of the shortest mPackets: every event kind on every port at once
+  task automatic flood_mpkt(int p);
+    mpkt_t m = new();
+    int r = $urandom_range(0, 99);
+    m.fcnt = tx_fcnt[p];
+    m.status = ICN_RSN_OK;
+    if (r < 25) begin
+      m.cont = 1'b1;
+      m.fcnt = 2'($urandom());
+      m.ccnt = 2'($urandom());
+      m.final_frag = 1'($urandom());
+    end else if (r < 45) begin
+      m.final_frag = 1'b0;
+    end else if (r < 60) begin
+      m.final_frag = 1'b1;
+    end else if (r < 80) begin
+      case ($urandom_range(0, 3))
+        0: m.status = ICN_RSN_RX_ERROR;
+        1: m.status = ICN_RSN_JABBER;
+        2: m.status = ICN_RSN_RX_TIMEOUT;
+        default: m.status = ICN_RSN_RX_RESET;
+      endcase
+      m.final_frag = 1'($urandom());
+    end else if (r < 90) begin
+      m.lone = 1'b1;
+      m.status = ICN_RSN_RX_RESET;
+    end else if (r < 95) begin
+      m.data.push_back(8'($urandom()));
+      m.status = ICN_RSN_RUNT;
+    end else begin
+      // a clean frame in two pieces, for MM_ASS_OK
+      byte unsigned f[$];
+      mpkt_t l[$];
+      make_frame(64, f);
+      split(p, f, 2, l);
+      foreach (l[i]) send(p, l[i]);
+      return;
+    end
+    if (!m.cont && !m.lone) tx_fcnt[p]++;
+    send(p, m);
+  endtask
+
   // Directed cases from the merge link model and the receive rules, with the outcome written
   // out here rather than taken from the model
   task automatic directed();
@@ -867,6 +932,39 @@ module tb_reassembly;
     wait_idle();
     check_counts("burst");
     check(max_pending >= 5, $sformatf("burst reached only %0d pending events", max_pending));
+
+    // Flood at the worst event rate: a trunk raises an mPacket every 10 cycles (a GMII orphan
+    // continuation needs 12.8) and a spur every 80 (an MII runt start needs 80), and the event
+    // port takes each event only in the last cycle of the MIB's worst wait.
+    begin
+      int flood_start;
+      flood_start = cycle;
+      max_pending = 0;
+      dense = 1;
+      start_spacing = 0;
+      slow_ready = 1;
+      for (int p = 0; p < NP; p++) port_spacing[p] = (p >= 12) ? 10 : 80;
+      for (int p = 0; p < NP; p++) begin
+        for (int i = 0; i < ((p >= 12) ? 16000 : 2000); i++) flood_mpkt(p);
+      end
+      forever begin
+        bit busy;
+        busy = 0;
+        for (int p = 0; p < NP; p++) if (send_q[p].size() > 0 || driving[p]) busy = 1;
+        if (!busy) break;
+        @(posedge clk);
+      end
+
+      slow_ready = 0;
+      wait_idle();
+      for (int p = 0; p < NP; p++) port_spacing[p] = 0;
+      start_spacing = 270;
+      dense = 0;
+      check_counts("flood");
+      $display("flood done at cycle %0d after %0d cycles, deepest pending count %0d", cycle,
+               cycle - flood_start, max_pending);
+      check(max_pending >= 100, $sformatf("flood reached only %0d pending events", max_pending));
+    end
 
     // Core reset with frames left open: every context starts closed again
     for (int p = 0; p < NP; p++) begin

@@ -244,8 +244,10 @@ module tb_spur_mac;
   // Merge sublayer disabled: the preemptable paths stay idle, and the shaper window of every
   // burst on the line is checked against the pins
 
+  bit mm_flood = 1'b0;
+
   always @(posedge clk_core) begin
-    if (rst_core_n && init_done) begin
+    if (rst_core_n && init_done && !mm_flood) begin
       if (frag_sof || frag_valid || frag_end) fail("fragment stream with the merge sublayer disabled");
       if (sts_ptx_open || sts_tx_pre || sts_mm_active || sts_mm_hold || ev_verify_fail)
         fail("merge status with the merge sublayer disabled");
@@ -448,9 +450,20 @@ module tb_spur_mac;
   bit [21:0] mib_got[$];
   bit [21:0] mib_exp[$];
 
+  // With mib_slow set, an event is taken only in the last cycle of the MIB's worst wait
+  localparam int MIB_WAIT = 38;
+  bit mib_slow = 1'b0;
+  int mib_age = 0;
+
   always @(posedge clk_core) begin
-    if (mib_valid && mib_ready) mib_got.push_back({mib_counter, mib_octets});
-    mib_ready <= ($urandom_range(0, 3) != 0);
+    // a merged event of another counter stands for as many events as its octet field says
+    if (mib_valid && mib_ready) begin
+      if (int'(mib_counter) == MIB_TX_FRAMES) mib_got.push_back({mib_counter, mib_octets});
+      else repeat (int'(mib_octets)) mib_got.push_back({mib_counter, 16'd0});
+    end
+    mib_age = (mib_valid && !mib_ready) ? mib_age + 1 : 0;
+    if (mib_slow) mib_ready <= (mib_age >= MIB_WAIT - 1);
+    else mib_ready <= ($urandom_range(0, 3) != 0);
   end
 
   function automatic void mib_expect(int counter, int octets = 0);
@@ -1465,6 +1478,61 @@ module tb_spur_mac;
   endtask
 
   // ---------------------------------------------------------------------------------------
+  // Flood of the shortest bursts the receive path takes, two preamble nibbles, a delimiter and
+  // a one-nibble gap, so a counter event every 5 nibbles. Runts, bad SMDs and, with receive
+  // off, refused start fragments and frames are mixed at random while the MIB takes an event
+  // only at the end of its worst wait.
+
+  task automatic rx_flood(int bursts);
+    localparam int MIB_MM_SMD_ERROR = 13;
+    int runts = 0;
+    mm_flood = 1'b1;
+    cfg_mm_disable_verify = 1'b1;
+    cfg_mm_enable = 1'b1;
+    mib_slow = 1'b1;
+    for (int i = 0; i < bursts; i++) begin
+      int kind = $urandom_range(0, 3);
+      if ((i % 200) == 0) begin
+        phy_idle(4);
+        core_cycles(200);
+        cfg_rx_enable = ($urandom_range(0, 3) != 0);
+      end
+      nq_clear();
+      nq_nibble(4'h5);
+      nq_nibble(4'h5);
+      case (kind)
+        0: begin
+          nq_nibble(4'h0);
+          nq_nibble(4'h0);
+          mib_expect(MIB_MM_SMD_ERROR);
+        end
+        1: begin
+          // SMD-S0; an empty start fragment is the reassembly unit's to count
+          nq_nibble(4'h6);
+          nq_nibble(4'hE);
+          if (!cfg_rx_enable) mib_expect(MIB_RX_DISABLED);
+        end
+        default: begin
+          nq_nibble(4'h5);
+          nq_nibble(4'hD);
+          mib_expect(cfg_rx_enable ? MIB_DROP_BASE + RSN_RUNT : MIB_RX_DISABLED);
+          runts++;
+        end
+      endcase
+      phy_send();
+    end
+    phy_idle(IPG_NIBBLES);
+    cfg_rx_enable = 1'b1;
+    core_cycles(2000);
+    mib_slow = 1'b0;
+    cfg_mm_enable = 1'b0;
+    cfg_mm_disable_verify = 1'b0;
+    core_cycles(100);
+    mm_flood = 1'b0;
+    $display("receive flood: %0d bursts, %0d runts", bursts, runts);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
   // Main
 
   initial begin
@@ -1504,6 +1572,7 @@ module tb_spur_mac;
     @(posedge init_done);
     tx_sequence(first);
     wait (rx_done);
+    rx_flood(1500);
     mib_check("all counter events");
     $display("shaper window: %s", u_window.summary());
     if (u_window.n_after_idle == 0 || u_window.n_back_to_back == 0)
