@@ -1113,10 +1113,10 @@ Frame preemption
   about 240 cycles into the reassembly flood (``a_no_overflow`` on trunk 13) and 0.5 us into the
   trunk flood (``a_mib_no_loss``). The flood of ``unit-spur_mac`` passes on the earlier design
   as well, because a spur raises a port event at most every 80 cycles and the earlier queue
-  passed one every 38. The sizing rests on two figures that no
-  checker watches: software reads at least 4 cycles apart and no more than 19 MIB sources. A new
-  source or a faster read path needs the calculation again, and the bound checkers would then
-  report the loss.
+  passed one every 38. The sizing takes the MIB's wait of at most 38 cycles, which holds for
+  19 sources (``unit-mib`` measures 26). A new source needs the calculation again, and the bound
+  checkers report a loss if it is missed. The top-level tests were not rerun after this change,
+  and a top-level flood test is not part of it.
 * A merged source of a port's event queue sends the counter number it shows at the time of the
   pick, so it must keep one number. The ports feed constants, and no checker tests it.
 * Found by reading, and no test drives them: with preemption disabled, a burst whose delimiter is

@@ -309,7 +309,8 @@ module formal_reassembly (
       logic [SUM_W-1:0] emitted_q = '0;
 
       wire emit_now = mib_take && mib_port == p && mib_counter == kind_counter(k);
-      wire out_here = dut.out_valid_q && dut.out_port_q == p && dut.out_counter_q == kind_counter(k);
+      wire out_here = dut.out_valid_q && dut.out_port_q == p &&
+          dut.out_counter_q == kind_counter(k);
 
       always_ff @(posedge clk) begin
         produced_q <= init_q ? '0 : produced_q + SUM_W'(produced[k]);

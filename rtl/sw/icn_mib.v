@@ -1,10 +1,11 @@
 // Counter RAM and increment engine.
 // Events are taken in round robin into a short queue, and the engine performs one read-modify-write
-// per cycle. A source marked in COUNT_SRC sends merged events, whose octet field holds the amount
-// to add to any counter other than the frame counters. The counters sit in four RAM banks selected by the low two bits of the counter number,
+// per cycle. The counters sit in four RAM banks selected by the low two bits of the counter number,
 // two counters to a 64-bit row, so the three words of a frame counter and its octet pair land in
 // three different banks and are updated together in one pass. Rows still on their way to the RAM
-// are forwarded to younger events, and software reads borrow the read ports for one cycle.
+// are forwarded to younger events, and software reads borrow the read ports for one cycle. A
+// source marked in COUNT_SRC sends merged events, whose octet field is the amount to add to any
+// counter other than the frame counters.
 
 module icn_mib #(
     parameter               NUM_SRC   = 18,
