@@ -1153,6 +1153,12 @@ Timing and synthesis
   bound beside them in ``unit-gate`` (2.4 million cycles on each of two ports), and the shapers
   also under random slope, limit and enable writes (8 million cycles with both limits reached
   often). No slot, credit or output ever differed. That comparison is not part of the tree.
+* ``icn_reassembly``, ``icn_mib`` and ``icn_mac_mib_queue`` are not in the list of
+  ``make synth-units``. Timed alone the same way after the counter events were merged (with
+  ``SYN_UNITS`` set to the three, the queue taken from trunk 12), they meet the cycle with
+  +1.43, +0.41 and +0.73 ns port to port and +1.86, +1.40 and +1.91 ns register to register.
+  The worst of ``icn_mib`` is its arbiter path from ``ev_valid`` to ``ev_ready``, which the
+  change does not touch.
 * The paths that a gate count had put over the budget meet the cycle when timed in their unit.
   The first two rows were measured after the restructuring, the others on the design before it,
   whose other units are unchanged.
