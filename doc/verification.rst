@@ -729,6 +729,98 @@ The same properties are written as concurrent assertions in ``icn_reassembly_sva
 ``unit-reassembly``. Whether a pending count overflows depends on traffic rates, so it is checked
 in simulation only.
 
+Buffer ownership
+~~~~~~~~~~~~~~~~
+
+``bqm_own.sby`` checks the cell allocator (``icn_bqm_alloc``) and the reference counts
+(``icn_bqm_qm_refs``) at 8 cells (``BUF_CELLS`` and ``LINK_WORDS`` 8, ``CELLS`` 8) with two
+writers and two readers. The harness ``formal_bqm_own`` plays the writers, the readers and the
+queue manager's S1 operations from free inputs under the rules of their interfaces. A writer asks
+for a cell whenever it holds no spare, starts a frame with its spare, links each next cell to
+the last one and holds the link request until it is granted. A first enqueue or a free names a
+closed frame of one writer whose links are all granted, and a release names a queued frame that
+still has a reference. Readers read any cell and hold a request until it is granted. The S2
+stage and the splice register are copied from the queue manager.
+
+The ghost keeps an owner for every cell: on the free list, in the prefetch stack, one of the two
+writers, queued, or freeing (its last reference released, on its way to the free list in S2
+and S3). It also keeps each list cell's rank and each frame cell's position, with one table from
+rank to cell and one per frame from position to cell. Lemmas tie these to the design: the list
+runs through the link words from the head at rank 0 to the tail, the prefetch stack holds
+exactly the stack cells, each frame's cells are linked in order, and the frame records and
+reference counts in the RAMs are the ghost's. Link words are read with the write of the access
+stage applied, because that write lands a cycle after the ghost moves.
+
+==========================  ===============================================================
+Property                    Statement
+==========================  ===============================================================
+one owner                   every cell has exactly one ghost owner, and the design's free
+                            list, prefetch stack, frame records and reference counts agree
+                            with it; a queued frame holds at least one reference
+allocation                  a grant hands out a prefetch stack cell, never an owned cell and
+                            never the list tail
+freed once                  a frame is spliced exactly when its last reference is released
+                            (or it is dropped), two cycles later, with its own head, tail and
+                            cell count, and every spliced cell was owned until then
+tail kept                   the tail is a list cell, the refill never takes it, and the free
+                            count is the list and the stack less one
+==========================  ===============================================================
+
+The task run by ``make formal`` is bounded, a check of 22 steps with smtbmc and yices that takes
+about 3 minutes. It covers the reset walk, which alone takes 9 steps, and a few frames through
+allocation, enqueue, release and splice, so it finds no fault that needs a cell to go round the
+list. It is therefore not a proof. The lemmas are written for 1-induction, but the induction
+step does not finish within the five-minute limit with yices, bitwuzla or boolector, nor does
+abc pdr, so the unbounded proof is still open. The cover task (``chformal`` drops the
+assertions) reaches a frame freed by the second of two releases, a dropped frame of two cells
+spliced back and a grant while head and tail are one cell.
+
+Concurrent forms are bound to ``icn_bqm_alloc`` (``icn_bqm_alloc_sva``) and
+``icn_bqm_qm_refs`` (``icn_bqm_qm_refs_sva``) in ``icn_bqm_sva.sv``. Their ghost blocks keep an
+owner per cell, set by grants and cleared along the shadow link chain of each splice, and a
+count and frame record per head cell, set by the first enqueue and counted down by releases.
+They run in ``unit-bqm`` and the top-level tests.
+
+FRER recovery
+~~~~~~~~~~~~~
+
+``frer_recovery.sby`` proves ``icn_frer_pipe`` with ``icn_frer_vector`` and
+``icn_frer_history`` at one function (``FUNCS`` 1) against ``formal_frer_recovery``. Operations
+are free apart from the entry rules of the issue unit: one operation of the function in stages
+0 and 1, nothing while stage 1 waits, the reset walk first, and an admission answer only for a
+waiting frame. Register writes may set any mode, TakeNoSequence, individual recovery and reset
+time, and a history length of 1 to 8. Sequence numbers, R-TAGs and admission answers are free.
+
+The ghost follows the operations through the stages and runs the vector recovery algorithm of
+IEEE 802.1CB on each one as it leaves stage 2, with the state, timer and configuration that the
+interface specification gives. A second ghost follows one number, held at an arbitrary value
+for the whole run, and records whether it has passed since the last reset and is still inside
+the window. A lemma equates it with the history bit of that number, so the properties hold for
+every number.
+
+==========================  ===============================================================
+Property                    Statement
+==========================  ===============================================================
+cases                       every frame is passed or dropped, and flagged rogue, as the table
+                            of the vector recovery algorithm says
+exactly once                within the window a number passes at most once until a reset,
+                            and the first copy of a number in the window always passes
+rogue                       a number at or beyond the history length away is dropped as rogue
+                            and leaves the state unchanged apart from an individual
+                            function's timer
+reset timeout               the timeout comes on the tick that takes the timer from 1 to 0,
+                            counts ``RESETS`` and restores TakeAny, 65,535 and an empty
+                            history
+state                       the function's state word is the algorithm's between operations
+==========================  ===============================================================
+
+The proof is unbounded, by 1-induction with smtbmc and yices, and takes about 3 seconds. The
+cover task of depth 24 reaches a discarded duplicate, a rogue number, a late number at a history
+length of 8, a reset timeout and the watched number passing a second time after its window
+moved on, in about 8 seconds. ``icn_frer_recovery_sva`` in ``icn_frer_sva.sv`` writes the same
+properties as concurrent assertions, with a ghost of every function's recovery state run on the
+operations in stage 2, and runs in ``unit-frer`` and the top-level tests.
+
 Planted faults
 --------------
 

@@ -575,3 +575,204 @@ bind icn_bqm_qm_issue icn_bqm_pick_wait_sva #(
     .req  (deq_slot_valid_q),
     .gnt  (deq_taken)
 );
+
+// Cell ownership at the allocator: a ghost owner per cell, set by grants and cleared by splices
+module icn_bqm_alloc_sva #(
+    parameter int BUF_CELLS = 1536
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        walk_done,
+    input logic [28:0] alloc_gnt,
+    input logic [10:0] alloc_cell,
+    input logic [10:0] fl_head,
+    input logic [10:0] fl_tail,
+    input logic [11:0] free_cells,
+    input logic        refill_take,
+    input logic        acc_valid,
+    input logic        acc_write,
+    input logic [10:0] acc_addr,
+    input logic [10:0] acc_wdata,
+    input logic        splice_valid,
+    input logic [10:0] splice_head,
+    input logic [10:0] splice_tail,
+    input logic [ 3:0] splice_cells
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Ghost owners: 0 for a free cell, else the writer's number plus one
+  logic [5:0] owner[BUF_CELLS];
+  logic [10:0] link[2048];
+  logic ready;
+  int free_n;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready  <= 1'b0;
+      free_n <= 0;
+    end else begin
+      if (walk_done && !ready) begin
+        for (int c = 0; c < BUF_CELLS; c++) owner[c] <= 6'd0;
+        free_n <= BUF_CELLS;
+        ready  <= 1'b1;
+      end
+      if (ready && alloc_gnt != '0) begin
+        for (int w = 0; w < 29; w++) if (alloc_gnt[w]) owner[alloc_cell] <= 6'(w + 1);
+      end
+      if (ready && splice_valid) begin
+        automatic logic [10:0] cur = splice_head;
+        for (int k = 0; k < 15; k++) begin
+          if (k < splice_cells) begin
+            owner[cur] <= 6'd0;
+            cur = link[cur];
+          end
+        end
+      end
+      if (ready) free_n <= free_n - int'(alloc_gnt != '0) + (splice_valid ? int'(splice_cells) : 0);
+      if (acc_valid && acc_write) link[acc_addr] <= acc_wdata;
+    end
+  end
+
+  // the cells a splice returns, followed through the shadow links
+  logic splice_owned;
+  logic [10:0] splice_last;
+  always_comb begin
+    automatic logic [10:0] cur = splice_head;
+    splice_owned = 1'b1;
+    splice_last  = splice_head;
+    for (int k = 0; k < 15; k++) begin
+      if (k < splice_cells) begin
+        splice_owned = splice_owned && cur < BUF_CELLS && owner[cur] != 6'd0;
+        splice_last = cur;
+        cur = link[cur];
+      end
+    end
+  end
+
+  wire alloc_cell_free = alloc_cell < BUF_CELLS && owner[alloc_cell] == 6'd0;
+  wire tail_free = fl_tail < BUF_CELLS && owner[fl_tail] == 6'd0;
+
+  // Allocation hands out a free cell, never the list tail
+  own_alloc_free :
+  assert property (ready && alloc_gnt != '0 |-> alloc_cell_free);
+  own_alloc_not_tail :
+  assert property (alloc_gnt != '0 |-> alloc_cell != fl_tail);
+
+  // The tail stays free and on the list, and the refill never takes it
+  own_tail_free :
+  assert property (ready |-> tail_free);
+  own_refill_not_tail :
+  assert property (refill_take |-> fl_head != fl_tail);
+  own_splice_tail :
+  assert property (splice_valid |=> fl_tail == $past(splice_tail));
+
+  // A splice returns owned cells only, exactly the frame's chain, so no cell is freed twice
+  own_splice_once :
+  assert property (ready && splice_valid |-> splice_owned && splice_last == splice_tail);
+
+  // The free count is every free cell but the tail
+  own_free_count :
+  assert property (ready ##1 ready |-> int'(free_cells) + 1 == free_n);
+
+endmodule
+
+bind icn_bqm_alloc icn_bqm_alloc_sva #(
+    .BUF_CELLS(BUF_CELLS)
+) u_own_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .walk_done   (walk_done),
+    .alloc_gnt   (alloc_gnt),
+    .alloc_cell  (alloc_cell),
+    .fl_head     (fl_head_q),
+    .fl_tail     (fl_tail_q),
+    .free_cells  (free_cells),
+    .refill_take (refill_take),
+    .acc_valid   (acc_valid_q),
+    .acc_write   (acc_write_q),
+    .acc_addr    (acc_addr_q),
+    .acc_wdata   (acc_wdata_q),
+    .splice_valid(splice_valid),
+    .splice_head (splice_head),
+    .splice_tail (splice_tail),
+    .splice_cells(splice_cells)
+);
+
+// Reference counts: a ghost count and frame record per head cell
+module icn_bqm_qm_refs_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        s1_enq_first,
+    input logic [10:0] s1_cell,
+    input logic [10:0] s1_tail,
+    input logic [ 3:0] s1_ncells,
+    input logic        s2_rel,
+    input logic        s2_enq_first,
+    input logic [10:0] s2_cell,
+    input logic [ 3:0] s2_refs,
+    input logic [10:0] s2_frame_tail,
+    input logic [ 3:0] s2_frame_ncells,
+    input logic [ 3:0] s2_refs_now,
+    input logic        s2_rel_last
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [3:0] refs[2048];
+  logic [14:0] record[2048];
+  logic [2047:0] known;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      known <= '0;
+    end else begin
+      if (s1_enq_first) record[s1_cell] <= {s1_ncells, s1_tail};
+      if (s2_enq_first) begin
+        refs[s2_cell]  <= s2_refs;
+        known[s2_cell] <= 1'b1;
+      end
+      if (s2_rel) refs[s2_cell] <= refs[s2_cell] - 4'd1;
+    end
+  end
+
+  wire [3:0] ghost_refs = refs[s2_cell];
+  wire ghost_known = known[s2_cell];
+  wire [14:0] ghost_record = record[s2_cell];
+
+  // A release finds the count the enqueue set less the releases since
+  refs_rel_counted :
+  assert property (s2_rel && ghost_known |-> ghost_refs != 4'd0 && s2_refs_now == ghost_refs);
+
+  // The last reference, and only the last, frees the frame
+  refs_last_once :
+  assert property (s2_rel && ghost_known |-> s2_rel_last == (ghost_refs == 4'd1));
+  refs_first_not_last :
+  assert property (s2_rel && ghost_known && ghost_refs != 4'd1 |-> !s2_rel_last);
+
+  // The splice gets the record the first enqueue wrote
+  refs_record :
+  assert property (s2_rel && ghost_known |-> {s2_frame_ncells, s2_frame_tail} == ghost_record);
+
+endmodule
+
+bind icn_bqm_qm_refs icn_bqm_qm_refs_sva u_refs_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .s1_enq_first   (s1_enq_first),
+    .s1_cell        (s1_cell),
+    .s1_tail        (s1_tail),
+    .s1_ncells      (s1_ncells),
+    .s2_rel         (s2_rel),
+    .s2_enq_first   (s2_enq_first),
+    .s2_cell        (s2_cell),
+    .s2_refs        (s2_refs),
+    .s2_frame_tail  (s2_frame_tail),
+    .s2_frame_ncells(s2_frame_ncells),
+    .s2_refs_now    (s2_refs_now),
+    .s2_rel_last    (s2_rel_last)
+);

@@ -172,6 +172,154 @@ bind icn_frer_pipe icn_frer_pipe_cover u_cover (
     .latent_error(m_test_now && l_over)
 );
 
+// Recovery exactly once: a ghost of each function's recovery state, run on the operations in
+// stage 2 with the configuration the pipeline read
+module icn_frer_recovery_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         s2_valid,
+    input logic [  2:0] s2_kind,
+    input logic [  6:0] s2_fn,
+    input logic         s2_rtag,
+    input logic [ 15:0] s2_seq,
+    input logic         s2_any,
+    input logic [  2:0] s2_reg,
+    input logic [ 31:0] s2_wdata,
+    input logic [ 76:0] s2_cfg,
+    input logic [150:0] s2_st,
+    input logic         timeout,
+    input logic         res_valid,
+    input logic         res_pass,
+    input logic         res_rogue
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  `include "icn_frer_map.vh"
+
+  logic [127:0] ready;
+  logic take_any[128];
+  logic [15:0] recov[128];
+  logic [31:0] hist[128];
+  logic [15:0] remain[128];
+
+  // configuration and ghost state of the function in stage 2
+  wire [1:0] mode = s2_cfg[ICN_FRER_C_MODE_LSB+:2];
+  wire indiv = s2_cfg[ICN_FRER_C_INDIV_BIT];
+  wire noseq = s2_cfg[ICN_FRER_C_NOSEQ_BIT];
+  wire [4:0] hlm1 = s2_cfg[ICN_FRER_C_HLM1_LSB+:5];
+  wire [15:0] reset_msec = s2_cfg[ICN_FRER_C_RESET_LSB+:16];
+  wire [31:0] hl_mask = ~(32'hFFFF_FFFE << hlm1);
+  wire [16:0] hl = {12'd0, hlm1} + 17'd1;
+  wire g_ready = ready[s2_fn];
+  wire g_take_any = take_any[s2_fn];
+  wire [15:0] g_recov = recov[s2_fn];
+  wire [31:0] g_hist = hist[s2_fn];
+  wire [15:0] g_remain = remain[s2_fn];
+
+  wire is_frame = s2_valid && s2_kind == ICN_FRER_OP_FRAME;
+  wire is_tick = s2_valid && s2_kind == ICN_FRER_OP_TICK;
+  wire is_init = s2_valid && s2_kind == ICN_FRER_OP_INIT;
+  wire is_ctrl = s2_valid && s2_kind == ICN_FRER_OP_WRITE && s2_reg == ICN_FRER_WIN_CTRL;
+  wire is_reset_write = s2_valid && s2_kind == ICN_FRER_OP_WRITE && s2_reg == ICN_FRER_WIN_RESET_MSEC;
+  wire is_cmd_reset = s2_valid && s2_kind == ICN_FRER_OP_CMD && s2_wdata[0];
+
+  // cases of the vector recovery algorithm
+  wire [15:0] delta = s2_seq - g_recov;
+  wire [15:0] back = 16'd0 - delta;
+  wire ahead = !delta[15];
+  wire recovering = is_frame && s2_any && mode == ICN_FRER_MODE_RCVY && g_ready;
+  wire numbered = recovering && s2_rtag && !g_take_any;
+  wire outside = ahead ? {1'b0, delta} >= hl : {1'b0, back} >= hl;
+  wire passed_before = numbered && !outside && (delta == 16'd0 || !ahead) && g_hist[back[4:0]];
+  wire g_first = recovering && s2_rtag && g_take_any;
+  wire g_rogue = numbered && outside;
+  wire g_late = numbered && !outside && !ahead && !g_hist[back[4:0]];
+  wire g_new = numbered && !outside && ahead && delta != 16'd0;
+  wire g_pass = g_first || g_late || g_new;
+  wire g_reload = g_pass || (indiv && (g_rogue || passed_before));
+  wire timer_runs = is_tick && g_ready && mode == ICN_FRER_MODE_RCVY && !g_take_any &&
+                    reset_msec != 16'd0;
+  wire g_timeout = timer_runs && g_remain == 16'd1;
+  wire g_reset = g_timeout || is_init || is_ctrl || is_cmd_reset;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready <= '0;
+    end else if (s2_valid) begin
+      if (is_init) ready[s2_fn] <= 1'b1;
+      if (g_first) begin
+        take_any[s2_fn] <= 1'b0;
+        recov[s2_fn] <= s2_seq;
+        hist[s2_fn] <= 32'd1;
+      end
+      if (g_late) hist[s2_fn] <= g_hist | (32'd1 << back[4:0]);
+      if (g_new) begin
+        recov[s2_fn] <= s2_seq;
+        hist[s2_fn] <= ((g_hist << delta[4:0]) | 32'd1) & hl_mask;
+      end
+      if (g_reset) begin
+        take_any[s2_fn] <= 1'b1;
+        recov[s2_fn] <= 16'hFFFF;
+        hist[s2_fn] <= 32'd0;
+      end
+      if (is_init || is_ctrl) remain[s2_fn] <= 16'd0;
+      else if (is_reset_write) remain[s2_fn] <= s2_wdata[15:0];
+      else if (g_reload) remain[s2_fn] <= reset_msec;
+      else if (timer_runs) remain[s2_fn] <= g_remain - 16'd1;
+    end
+  end
+
+  // The function's state is the algorithm's
+  rcvy_state :
+  assert property (s2_valid && g_ready |->
+      s2_st[ICN_FRER_S_TAKE_ANY_BIT] == g_take_any && s2_st[ICN_FRER_S_RECOV_LSB+:16] == g_recov &&
+      s2_st[ICN_FRER_S_HIST_LSB+:32] == g_hist && s2_st[ICN_FRER_S_REMAIN_LSB+:16] == g_remain);
+
+  // Within the window a number passes at most once until a reset
+  rcvy_once :
+  assert property (recovering && s2_rtag && passed_before |=> res_valid && !res_pass);
+
+  // The first copy of a number in the window passes
+  rcvy_first_copy :
+  assert property (recovering && s2_rtag && (g_take_any || (!outside && !passed_before)) |=>
+      res_valid && res_pass);
+
+  // A rogue number is dropped and counted as rogue
+  rcvy_rogue :
+  assert property (g_rogue |=> res_valid && !res_pass && res_rogue);
+
+  // The reset timeout comes on the tick that takes the timer from 1 to 0
+  rcvy_timeout :
+  assert property (is_tick && g_ready |-> timeout == g_timeout);
+
+  c_rcvy_duplicate :
+  cover property (recovering && s2_rtag && passed_before);
+  c_rcvy_late :
+  cover property (g_late);
+endmodule
+
+bind icn_frer_pipe icn_frer_recovery_sva u_recovery_sva (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .s2_valid (s2_valid_q),
+    .s2_kind  (s2_kind_q),
+    .s2_fn    (s2_fn_q),
+    .s2_rtag  (s2_rtag_q),
+    .s2_seq   (s2_seq_q),
+    .s2_any   (s2_any_q),
+    .s2_reg   (s2_reg_q),
+    .s2_wdata (s2_wdata_q),
+    .s2_cfg   (s2_cfg_q),
+    .s2_st    (s2_st_q),
+    .timeout  (m_timeout),
+    .res_valid(res_valid),
+    .res_pass (res_pass),
+    .res_rogue(res_rogue)
+);
+
 module icn_frer_rtag_edit_cover (
     input logic clk,
     input logic rst_n,

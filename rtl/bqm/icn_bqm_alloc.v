@@ -5,7 +5,8 @@
 // prefetch stack, one every three cycles, and grants come from that stack only.
 
 module icn_bqm_alloc #(
-    parameter BUF_CELLS = 1536
+    parameter BUF_CELLS  = 1536,
+    parameter LINK_WORDS = 2048
 ) (
     input  wire clk,
     input  wire rst_n,
@@ -191,7 +192,7 @@ module icn_bqm_alloc #(
   wire [ICN_CELL_W-1:0] ram_rdata;
 
   icn_ram_sp #(
-      .DEPTH (2048),
+      .DEPTH (LINK_WORDS),
       .WIDTH (ICN_CELL_W),
       .ADDR_W(ICN_CELL_W)
   ) u_link_ram (

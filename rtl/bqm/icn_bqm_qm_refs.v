@@ -4,7 +4,9 @@
 // A row written in S2 while the next operation reads it in S1 is forwarded from the write
 // register, so back-to-back releases of one frame see each other and the last one is found once.
 
-module icn_bqm_qm_refs (
+module icn_bqm_qm_refs #(
+    parameter CELLS = 2048
+) (
     input wire clk,
     input wire rst_n,
 
@@ -34,14 +36,14 @@ module icn_bqm_qm_refs (
   localparam CW = ICN_CELL_W;
   localparam NCW = 4;
   localparam ROW_W = CW - NCW;
-  localparam REF_ROWS = 1 << ROW_W;
+  localparam REF_ROWS = (CELLS + (1 << NCW) - 1) >> NCW;
   localparam ROW_BITS = NCW << NCW;
 
   // Frame records
   wire s1_access = s1_rel || s1_enq_first;
 
   icn_ram_sp #(
-      .DEPTH (2048),
+      .DEPTH (CELLS),
       .WIDTH (CW + NCW),
       .ADDR_W(CW)
   ) u_frame_ram (

@@ -4,7 +4,9 @@
 // the entry interlock keeps a second operation of a function out of stages 0 and 1 while one
 // is in flight. A frame waiting in stage 1 holds stages 0 and 1, and stage 2 always finishes.
 
-module icn_frer_pipe (
+module icn_frer_pipe #(
+    parameter FUNCS = 128
+) (
     input wire clk,
     input wire rst_n,
 
@@ -188,7 +190,7 @@ module icn_frer_pipe (
   wire [SW-1:0] st_wr;
 
   icn_ram_1r1w #(
-      .DEPTH (ICN_FRER_FUNCS),
+      .DEPTH (FUNCS),
       .WIDTH (CW),
       .ADDR_W(7)
   ) u_cfg_ram (
@@ -202,7 +204,7 @@ module icn_frer_pipe (
   );
 
   icn_ram_1r1w #(
-      .DEPTH (ICN_FRER_FUNCS),
+      .DEPTH (FUNCS),
       .WIDTH (SW),
       .ADDR_W(7)
   ) u_state_ram (
