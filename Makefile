@@ -73,7 +73,7 @@ model-%:
 	@grep -h 'No error found\|states,' $(BUILD)/model/$*.log
 
 # SymbiYosys proofs and covers; a task that does not pass, or runs past five minutes, fails
-FORMAL_TASKS := reassembly:kind reassembly:cover bqm_own:bmc bqm_own:cover frer_recovery:prove frer_recovery:cover
+FORMAL_TASKS := reassembly:kind reassembly:cover bqm_own:prove bqm_own:bmc bqm_own:cover frer_recovery:prove frer_recovery:cover
 
 formal:
 	@mkdir -p $(BUILD)/formal

@@ -733,14 +733,15 @@ Buffer ownership
 ~~~~~~~~~~~~~~~~
 
 ``bqm_own.sby`` checks the cell allocator (``icn_bqm_alloc``) and the reference counts
-(``icn_bqm_qm_refs``) at 8 cells (``BUF_CELLS`` and ``LINK_WORDS`` 8, ``CELLS`` 8) with two
-writers and two readers. The harness ``formal_bqm_own`` plays the writers, the readers and the
-queue manager's S1 operations from free inputs under the rules of their interfaces. A writer asks
-for a cell whenever it holds no spare, starts a frame with its spare, links each next cell to
-the last one and holds the link request until it is granted. A first enqueue or a free names a
-closed frame of one writer whose links are all granted, and a release names a queued frame that
-still has a reference. Readers read any cell and hold a request until it is granted. The S2
-stage and the splice register are copied from the queue manager.
+(``icn_bqm_qm_refs``) with two writers and two readers, at ``N`` cells (``BUF_CELLS``,
+``LINK_WORDS`` and ``CELLS`` all set to ``N``). The harness ``formal_bqm_own`` plays the
+writers, the readers and the queue manager's S1 operations from free inputs under the rules of
+their interfaces. A writer asks for a cell whenever it holds no spare, starts a frame with its
+spare, links each next cell to the last one and holds the link request until it is granted. A
+first enqueue or a free names a closed frame of one writer whose links are all granted, and a
+release names a queued frame that still has a reference. Readers read any cell and hold a
+request until it is granted. The S2 stage and the splice register are copied from the queue
+manager.
 
 The ghost keeps an owner for every cell: on the free list, in the prefetch stack, one of the two
 writers, queued, or freeing (its last reference released, on its way to the free list in S2
@@ -756,7 +757,7 @@ Property                    Statement
 ==========================  ===============================================================
 one owner                   every cell has exactly one ghost owner, and the design's free
                             list, prefetch stack, frame records and reference counts agree
-                            with it; a queued frame holds at least one reference
+                            with it, and a queued frame holds at least one reference
 allocation                  a grant hands out a prefetch stack cell, never an owned cell and
                             never the list tail
 freed once                  a frame is spliced exactly when its last reference is released
@@ -766,14 +767,16 @@ tail kept                   the tail is a list cell, the refill never takes it, 
                             count is the list and the stack less one
 ==========================  ===============================================================
 
-The task run by ``make formal`` is bounded, a check of 22 steps with smtbmc and yices that takes
-about 3 minutes. It covers the reset walk, which alone takes 9 steps, and a few frames through
-allocation, enqueue, release and splice, so it finds no fault that needs a cell to go round the
-list. It is therefore not a proof. The lemmas are written for 1-induction, but the induction
-step does not finish within the five-minute limit with yices, bitwuzla or boolector, nor does
-abc pdr, so the unbounded proof is still open. The cover task (``chformal`` drops the
-assertions) reaches a frame freed by the second of two releases, a dropped frame of two cells
-spliced back and a grant while head and tail are one cell.
+The proof is unbounded at 4 cells, by 1-induction with smtbmc and yices, and takes about 20
+seconds. At 4 cells three cells are free to circulate besides the tail, so frames have at most
+three cells and the four-deep prefetch stack never fills. At 8 cells the same lemmas hold for a
+bounded check of 22 steps, which takes about 90 seconds and reaches the end of the reset walk (9
+steps) and a few frames. That depth is too short for a cell to go round the list, so the 8-cell
+check is not a proof. Its induction step did not finish within five minutes with yices or
+bitwuzla. The cover task runs at 4 cells to a depth of 27 and reaches a grant while head and
+tail are one cell, a multicast frame of two references freed by its second release, a dropped
+frame of two cells spliced back, and a cell returned to the free list a second time, in about 75
+seconds.
 
 Concurrent forms are bound to ``icn_bqm_alloc`` (``icn_bqm_alloc_sva``) and
 ``icn_bqm_qm_refs`` (``icn_bqm_qm_refs_sva``) in ``icn_bqm_sva.sv``. Their ghost blocks keep an
@@ -814,12 +817,12 @@ reset timeout               the timeout comes on the tick that takes the timer f
 state                       the function's state word is the algorithm's between operations
 ==========================  ===============================================================
 
-The proof is unbounded, by 1-induction with smtbmc and yices, and takes about 3 seconds. The
+The proof is unbounded, by 1-induction with smtbmc and yices, and takes about 4 seconds. The
 cover task of depth 24 reaches a discarded duplicate, a rogue number, a late number at a history
-length of 8, a reset timeout and the watched number passing a second time after its window
-moved on, in about 8 seconds. ``icn_frer_recovery_sva`` in ``icn_frer_sva.sv`` writes the same
-properties as concurrent assertions, with a ghost of every function's recovery state run on the
-operations in stage 2, and runs in ``unit-frer`` and the top-level tests.
+length of 8, a reset timeout and the watched number passing a second time, in about 10 seconds.
+``icn_frer_recovery_sva`` in ``icn_frer_sva.sv`` writes the same properties as concurrent
+assertions, with a ghost of every function's recovery state run on the operations in stage 2,
+and runs in ``unit-frer`` and the top-level tests.
 
 Planted faults
 --------------

@@ -1,6 +1,6 @@
 # Cell ownership of the allocator and the reference counts against the ghost owners of
 # formal_bqm_own. The prove task is unbounded, 1-induction at four cells. The bmc task checks
-# eight cells for 20 steps only, and the cover task runs at four cells.
+# eight cells for 22 steps only, and the cover task runs at four cells.
 
 [tasks]
 prove
@@ -11,9 +11,9 @@ bmc
 prove: mode prove
 prove: depth 1
 cover: mode cover
-cover: depth 30
+cover: depth 27
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 22
 
 [engines]
 smtbmc yices

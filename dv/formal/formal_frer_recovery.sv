@@ -376,7 +376,7 @@ module formal_frer_recovery (
   always_comb begin
     if (!init_q && g_ready_q) begin
       c_duplicate : cover (res_valid && exp_watch_q && exp_before_q && !res_pass);
-      c_rogue_ahead : cover (res_valid && exp_out_q && exp_watch_q);
+      c_rogue : cover (res_valid && exp_out_q && exp_watch_q);
       c_late : cover (s2_valid && e_late && g_hlm1_q == 5'd7);
       c_timeout : cover (e_timeout);
       c_passes_again : cover (watch_passes_q == 2'd2);
