@@ -772,11 +772,11 @@ seconds. At 4 cells three cells are free to circulate besides the tail, so frame
 three cells and the four-deep prefetch stack never fills. At 8 cells the same lemmas hold for a
 bounded check of 22 steps, which takes about 90 seconds and reaches the end of the reset walk (9
 steps) and a few frames. That depth is too short for a cell to go round the list, so the 8-cell
-check is not a proof. Its induction step did not finish within five minutes with yices or
-bitwuzla. The cover task runs at 4 cells to a depth of 27 and reaches a grant while head and
-tail are one cell, a multicast frame of two references freed by its second release, a dropped
-frame of two cells spliced back, and a cell returned to the free list a second time, in about 75
-seconds.
+check is not a proof. Its induction step did not finish in 15 minutes with yices, nor in five
+with bitwuzla. The cover task runs at 4 cells to a depth of 27 and reaches a grant while head
+and tail are one cell, a multicast frame of two references freed by its second release, a
+dropped frame of two cells spliced back, and a cell returned to the free list a second time, in
+about 75 seconds.
 
 Concurrent forms are bound to ``icn_bqm_alloc`` (``icn_bqm_alloc_sva``) and
 ``icn_bqm_qm_refs`` (``icn_bqm_qm_refs_sva``) in ``icn_bqm_sva.sv``. Their ghost blocks keep an
