@@ -17,6 +17,10 @@ VFLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-sty
              --x-assign unique --x-initial unique -O2 -CFLAGS -O1
 LINT_WAIVE := rtl/lint.vlt
 
+# Layout build parameters, as -G options of Verilator and slang
+LAYOUT_VG     := $(shell sed -e 's/\#.*//' syn/layout_params | awk 'NF == 2 { printf "-G%s=%s ", $$1, $$2 }')
+LAYOUT_SG     := $(shell sed -e 's/\#.*//' syn/layout_params | awk 'NF == 2 { printf "-G %s=%s ", $$1, $$2 }')
+
 # C++ compiler cache in the build folder, used when ccache is installed. A mutant copy inherits
 # CCACHE_DIR from the main build, so it recompiles only the files its change touches. Unit
 # testbenches are not grouped into larger files for the same reason.
@@ -34,9 +38,9 @@ all: lint elab test
 lint:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) -f $(RTL_F) -f $(MODELS_F) --top-module icn_switch
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVE) rtl/lint_layout.vlt -f $(RTL_F) -f $(MODELS_F) \
-	    --top-module icn_switch -GNUM_SPUR=4 -GNUM_TRUNK=1
+	    --top-module icn_switch $(LAYOUT_VG)
 	$(SLANG) -f $(RTL_F) -f $(MODELS_F) --top icn_switch
-	$(SLANG) -f $(RTL_F) -f $(MODELS_F) --top icn_switch -G NUM_SPUR=4 -G NUM_TRUNK=1
+	$(SLANG) -f $(RTL_F) -f $(MODELS_F) --top icn_switch $(LAYOUT_SG)
 
 # Elaboration: latches, loops, undriven and multiply driven nets
 elab:
@@ -48,15 +52,22 @@ include dv/tb/top.mk
 include syn/synth.mk
 include dv/coverage/coverage.mk
 
-# Unit testbenches: dv/unit/NAME/files.f with top module tb_NAME
+# Unit testbenches: dv/unit/NAME/files.f with top module tb_NAME. UNIT_SIZE=layout builds
+# them in their own folder with the table sizes of the layout build, each given as a -G
+# override when the testbench top declares a parameter of that name.
+UNIT_SIZE ?= full
+UNIT_DIR  := $(BUILD)/unit$(if $(filter layout,$(UNIT_SIZE)),-layout)
+unit_g = $(if $(filter layout,$(UNIT_SIZE)),$(foreach g,$(LAYOUT_VG),$(if $(shell grep -lw \
+    'parameter.*$(word 1,$(subst =, ,$(patsubst -G%,%,$(g))))' dv/unit/$(1)/tb_$(1).sv),$(g))))
+
 build-unit-%:
-	mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VFLAGS) -f dv/unit/$*/files.f --top-module tb_$* \
-	    -Mdir $(BUILD)/unit/$* -o tb_$* > $(BUILD)/unit/$*/build.log 2>&1 \
-	    || (tail -30 $(BUILD)/unit/$*/build.log; exit 1)
+	mkdir -p $(UNIT_DIR)/$*
+	$(VERILATOR) $(VFLAGS) -f dv/unit/$*/files.f --top-module tb_$* $(call unit_g,$*) \
+	    -Mdir $(UNIT_DIR)/$* -o tb_$* > $(UNIT_DIR)/$*/build.log 2>&1 \
+	    || (tail -30 $(UNIT_DIR)/$*/build.log; exit 1)
 
 unit-%: build-unit-%
-	cd $(BUILD)/unit/$* && ./tb_$* +verilator+rand+reset+2 +verilator+seed+1 > run.log 2>&1; \
+	cd $(UNIT_DIR)/$* && ./tb_$* +verilator+rand+reset+2 +verilator+seed+1 > run.log 2>&1; \
 	    rc=$$?; tail -5 run.log; grep -q '^TEST PASSED' run.log && [ $$rc -eq 0 ]
 
 # Murphi models, run outside CI; a run past five minutes fails

@@ -19,8 +19,10 @@ export VERILOG_FILES        = $(addprefix $(ICN_ROOT)/,$(filter-out +%,$(icn_lis
 export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,$(ICN_ROOT)/%,$(filter +incdir+%,$(icn_list_words)))
 export SDC_FILE             = $(ICN_ROOT)/syn/constraint.sdc
 
+# The layout build's ports and table sizes are listed in syn/layout_params, which lint and
+# elaboration read as well.
 ifeq ($(ICN_CONFIG),layout)
-export VERILOG_TOP_PARAMS = NUM_SPUR 4 NUM_TRUNK 1
+export VERILOG_TOP_PARAMS = $(shell sed -e 's:\#.*::' $(ICN_ROOT)/syn/layout_params)
 endif
 
 # Synthesis
@@ -51,8 +53,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-# The layout build keeps the full packet buffer (24 fakeram7_2048x39) and every table, so the
-# macros set the die size rather than the standard cells.
+# The macros set the die size rather than the standard cells.
 export DIE_AREA         = 0 0 570 570
 export CORE_AREA        = 5 5 565 565
 export MACRO_PLACE_HALO = 2 2

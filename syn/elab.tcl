@@ -5,9 +5,19 @@ set file_list rtl/icn_switch.f
 set top icn_switch
 set macro_models {rtl/macros/fakeram7_2048x39.v rtl/macros/fakeregfile_128x64.v}
 set latch_cells {t:$dlatch t:$adlatch t:$dlatchsr t:$sr t:$_DLATCH_* t:$_DLATCHSR_* t:$_SR_*}
-set configs [list \
-    full {} \
-    layout {-G NUM_SPUR=4 -G NUM_TRUNK=1}]
+
+# layout build parameters, one name and value a line
+set layout_overrides {}
+set params [open syn/layout_params]
+foreach line [split [read $params] "\n"] {
+    set words [regexp -inline -all {\S+} [lindex [split $line "#"] 0]]
+    if {[llength $words] == 2} {
+        lappend layout_overrides -G [join $words =]
+    }
+}
+close $params
+
+set configs [list full {} layout $layout_overrides]
 
 foreach {name overrides} $configs {
     yosys log "Elaborating $top, $name configuration"

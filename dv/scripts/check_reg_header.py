@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Check that the C register header defines every localparam of the register, counter and
-drop reason include files with the same value."""
+drop reason include files with the same value, and the table sizes of the layout build."""
 
 import argparse
 import ast
@@ -14,9 +14,12 @@ REQUIRED_VH = ["icn_reg_map.vh", "icn_mib_map.vh", "icn_drop_reasons.vh", "icn_s
                "icn_ts_map.vh", "icn_frer_map.vh", "icn_qci_map.vh"]
 OPTIONAL_VH = ["icn_params.vh"]
 HEADER = "sw/icn_switch_regs.h"
+LAYOUT_PARAMS = "syn/layout_params"
+PORT_PARAMS = ("NUM_SPUR", "NUM_TRUNK")
 
 # Names in these families must come from the include files, unless they name a field or a base.
-CHECKED_PREFIXES = ("ICN_REG_", "ICN_RGN_", "ICN_MIB_", "ICN_RSN_", "ICN_IRQ_", "ICN_FDB_OP_")
+CHECKED_PREFIXES = ("ICN_REG_", "ICN_RGN_", "ICN_MIB_", "ICN_RSN_", "ICN_IRQ_", "ICN_FDB_OP_",
+                    "ICN_LAYOUT_")
 FIELD_SUFFIXES = ("_MASK", "_SHIFT", "_BASE", "_STRIDE")
 
 LOCALPARAM = re.compile(r"localparam\s+(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);")
@@ -135,7 +138,18 @@ def load(root):
         required.update(parse_vh(include / file, names))
     for name in required:
         optional.pop(name, None)
+    required.update(parse_layout(root / LAYOUT_PARAMS))
     return required, optional, (root / HEADER).read_text()
+
+
+def parse_layout(path):
+    """Table sizes of the layout build, as ICN_LAYOUT_ names."""
+    sizes = {}
+    for line in path.read_text().splitlines():
+        words = line.split("#")[0].split()
+        if len(words) == 2 and words[0] not in PORT_PARAMS:
+            sizes[f"ICN_LAYOUT_{words[0]}"] = int(words[1], 0)
+    return sizes
 
 
 def self_test(required, optional, header_text):
@@ -146,6 +160,8 @@ def self_test(required, optional, header_text):
         "wrong value": re.sub(rf"^(#define ICN_RSN_PORT_DOWN\s+)\S+", r"\g<1>19u", header_text,
                               flags=re.M),
         "stray register": header_text.replace("#endif", "#define ICN_REG_TIME_SET_NSX 0x02Cu\n#endif"),
+        "bad layout size": re.sub(r"^(#define ICN_LAYOUT_SID_ENTRIES\s+)\S+", r"\g<1>0x3u",
+                                  header_text, flags=re.M),
         "bad params value": header_text.replace("#define ICN_HOST_PORT                 14u",
                                                 "#define ICN_HOST_PORT                 13u"),
     }

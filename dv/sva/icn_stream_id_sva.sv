@@ -1,6 +1,8 @@
 // Bound checker of stream identification
 
-module icn_stream_id_sva (
+module icn_stream_id_sva #(
+    parameter int NE = 128
+) (
     input logic         clk,
     input logic         rst_n,
     input logic         cfg_req,
@@ -10,9 +12,9 @@ module icn_stream_id_sva (
     input logic         id_hit,
     input logic [  6:0] id_handle,
     input logic         sid_s1_valid_q,
-    input logic [127:0] sid_s1_match_q,
-    input logic [127:0] sid_valid_q,
-    input logic [  6:0] sid_handle_q  [128]
+    input logic [NE-1:0] sid_s1_match_q,
+    input logic [NE-1:0] sid_valid_q,
+    input logic [   6:0] sid_handle_q  [NE]
 );
 
   default clocking cb @(posedge clk);
@@ -33,7 +35,7 @@ module icn_stream_id_sva (
 
   // Only entries that were valid at the compare can match
   a_match_valid :
-  assert property (sid_s1_valid_q |-> (sid_s1_match_q & ~$past(sid_valid_q)) == 128'd0);
+  assert property (sid_s1_valid_q |-> (sid_s1_match_q & ~$past(sid_valid_q)) == '0);
 
   // Reference for the priority tree: the handle of the lowest-numbered matching entry, read in
   // the cycle of the tree, and handle 0 for a miss
@@ -43,7 +45,7 @@ module icn_stream_id_sva (
   always_comb begin
     ref_hit    = 1'b0;
     ref_handle = 7'd0;
-    for (int entry = 127; entry >= 0; entry--) begin
+    for (int entry = NE - 1; entry >= 0; entry--) begin
       if (sid_s1_match_q[entry]) begin
         ref_hit    = 1'b1;
         ref_handle = sid_handle_q[entry];
@@ -59,7 +61,9 @@ module icn_stream_id_sva (
 
 endmodule
 
-bind icn_stream_id icn_stream_id_sva u_stream_id_sva (
+bind icn_stream_id icn_stream_id_sva #(
+    .NE(SID_ENTRIES)
+) u_stream_id_sva (
     .clk           (clk),
     .rst_n         (rst_n),
     .cfg_req       (cfg_req),

@@ -5,7 +5,9 @@
 // reset walk run as background operations of the same pipeline, so it is the only writer of
 // the function tables.
 
-module icn_frer (
+module icn_frer #(
+    parameter FUNCS = 128
+) (
     input wire clk,
     input wire rst_n,
 
@@ -82,7 +84,9 @@ module icn_frer (
   wire [ 6:0] lat_fn;
   reg         init_done_q;
 
-  icn_frer_issue u_issue (
+  icn_frer_issue #(
+      .FUNCS(FUNCS)
+  ) u_issue (
       .clk      (clk),
       .rst_n    (rst_n),
       .tick_1ms (tick_1ms),
@@ -113,7 +117,9 @@ module icn_frer (
       .walk_done(walk_done)
   );
 
-  icn_frer_pipe u_pipe (
+  icn_frer_pipe #(
+      .FUNCS(FUNCS)
+  ) u_pipe (
       .clk      (clk),
       .rst_n    (rst_n),
       .op_valid (op_valid),
@@ -147,7 +153,9 @@ module icn_frer (
       .lat_fn   (lat_fn)
   );
 
-  icn_frer_counters u_counters (
+  icn_frer_counters #(
+      .FUNCS(FUNCS)
+  ) u_counters (
       .clk     (clk),
       .rst_n   (rst_n),
       .ev_valid(ev_valid),
@@ -164,7 +172,9 @@ module icn_frer (
       .idle    (cnt_idle)
   );
 
-  icn_frer_regs u_regs (
+  icn_frer_regs #(
+      .FUNCS(FUNCS)
+  ) u_regs (
       .clk        (clk),
       .rst_n      (rst_n),
       .cfg_req    (cfg_req),

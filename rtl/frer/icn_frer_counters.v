@@ -4,7 +4,9 @@
 // events may come every cycle. A register read is an event with nothing to add, taken when no
 // counting event waits, so it is ordered with the counts around it.
 
-module icn_frer_counters (
+module icn_frer_counters #(
+    parameter FUNCS = 128
+) (
     input wire clk,
     input wire rst_n,
 
@@ -96,6 +98,8 @@ module icn_frer_counters (
   wire [ROW_W-1:0] cnt_rd_row;
   reg              c2_valid_q;
   reg              c2_write_q;
+  localparam FW = (FUNCS > 1) ? $clog2(FUNCS) : 1;
+
   reg  [      6:0] c2_fn_q;
   reg  [ROW_W-1:0] c2_row_q;
   reg              c3_valid_q;
@@ -103,16 +107,16 @@ module icn_frer_counters (
   reg  [ROW_W-1:0] c3_row_q;
 
   icn_ram_1r1w #(
-      .DEPTH (ICN_FRER_FUNCS),
+      .DEPTH (FUNCS),
       .WIDTH (ROW_W),
-      .ADDR_W(7)
+      .ADDR_W(FW)
   ) u_count_ram (
       .clk    (clk),
       .wr_en  (c2_write_q),
-      .wr_addr(c2_fn_q),
+      .wr_addr(c2_fn_q[FW-1:0]),
       .wr_data(c2_row_q),
       .rd_en  (ev_valid || cnt_take_rd),
-      .rd_addr(ev_valid ? ev_fn : rd_fn),
+      .rd_addr(ev_valid ? ev_fn[FW-1:0] : rd_fn[FW-1:0]),
       .rd_data(cnt_rd_row)
   );
 

@@ -5,7 +5,9 @@
 // its cycle and a later operation reads it in stage 0. The tick sweep visits every function
 // once per tick; a register access and the sweep take turns when both wait.
 
-module icn_frer_issue (
+module icn_frer_issue #(
+    parameter FUNCS = 128
+) (
     input wire clk,
     input wire rst_n,
 
@@ -51,7 +53,8 @@ module icn_frer_issue (
   `include "icn_frer_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam [6:0] LAST_FN = 7'd127;
+  localparam integer LAST_INDEX = FUNCS - 1;
+  localparam [6:0] LAST_FN = LAST_INDEX[6:0];
 
   reg  [1:0] iss_slot_q;
   reg        iss_walk_q;

@@ -4,7 +4,9 @@
 // the entry interlock keeps a second operation of a function out of stages 0 and 1 while one
 // is in flight. A frame waiting in stage 1 holds stages 0 and 1, and stage 2 always finishes.
 
-module icn_frer_pipe (
+module icn_frer_pipe #(
+    parameter FUNCS = 128
+) (
     input wire clk,
     input wire rst_n,
 
@@ -63,6 +65,8 @@ module icn_frer_pipe (
   // Stage registers
   reg         s0_valid_q;
   reg  [ 2:0] s0_kind_q;
+  localparam FW = (FUNCS > 1) ? $clog2(FUNCS) : 1;
+
   reg  [ 6:0] s0_fn_q;
   reg         s0_rtag_q;
   reg  [15:0] s0_seq_q;
@@ -188,30 +192,30 @@ module icn_frer_pipe (
   wire [SW-1:0] st_wr;
 
   icn_ram_1r1w #(
-      .DEPTH (ICN_FRER_FUNCS),
+      .DEPTH (FUNCS),
       .WIDTH (CW),
-      .ADDR_W(7)
+      .ADDR_W(FW)
   ) u_cfg_ram (
       .clk    (clk),
       .wr_en  (cfg_wr_en),
-      .wr_addr(s2_fn_q),
+      .wr_addr(s2_fn_q[FW-1:0]),
       .wr_data(cfg_wr),
       .rd_en  (tbl_rd_en),
-      .rd_addr(s0_fn_q),
+      .rd_addr(s0_fn_q[FW-1:0]),
       .rd_data(cfg_rd)
   );
 
   icn_ram_1r1w #(
-      .DEPTH (ICN_FRER_FUNCS),
+      .DEPTH (FUNCS),
       .WIDTH (SW),
-      .ADDR_W(7)
+      .ADDR_W(FW)
   ) u_state_ram (
       .clk    (clk),
       .wr_en  (st_wr_en),
-      .wr_addr(s2_fn_q),
+      .wr_addr(s2_fn_q[FW-1:0]),
       .wr_data(st_wr),
       .rd_en  (tbl_rd_en),
-      .rd_addr(s0_fn_q),
+      .rd_addr(s0_fn_q[FW-1:0]),
       .rd_data(st_rd)
   );
 

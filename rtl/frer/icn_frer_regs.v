@@ -3,7 +3,9 @@
 // of the FRER pipeline, and counter reads go to the counter RAM, so both complete when the
 // answer comes back.
 
-module icn_frer_regs (
+module icn_frer_regs #(
+    parameter FUNCS = 128
+) (
     input wire clk,
     input wire rst_n,
 
@@ -51,7 +53,12 @@ module icn_frer_regs (
   `include "icn_frer_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NF = ICN_FRER_FUNCS;
+  localparam NF = FUNCS;
+  localparam [7:0] FUNC_LIMIT = FUNCS[7:0];
+  // latent error words of 32 functions, the last one filled up to NF
+  localparam LAT_WORDS = (NF + 31) / 32;
+  localparam [2:0] LAT_WORD_LIMIT = LAT_WORDS[2:0];
+  localparam LW = 32 * LAT_WORDS;
   localparam NL = ICN_NUM_LINE;
 
   // Access states
@@ -63,7 +70,7 @@ module icn_frer_regs (
   reg  [     1:0] acc_state_q;
   reg  [     6:0] reg_select_q;
   reg  [2*NL-1:0] reg_rtag_q;
-  reg  [  NF-1:0] reg_latent_q;
+  reg  [  LW-1:0] reg_latent_q;
 
   // Decode
   wire [    11:0] dec_addr = {cfg_addr[11:2], 2'b00};
@@ -75,8 +82,10 @@ module icn_frer_regs (
   wire            dec_count = (dec_addr[11:5] == ICN_FRER_REG_COUNT[11:5]);
   wire            dec_win_ro = (dec_word == ICN_FRER_WIN_STATE) || (dec_word == ICN_FRER_WIN_HISTORY);
   wire            dec_win_cmd = (dec_word == ICN_FRER_WIN_CMD);
+  wire            dec_index_bad = (cfg_we && dec_select && ({1'b0, cfg_wdata[6:0]} >= FUNC_LIMIT)) ||
+      (dec_latent && ({1'b0, cfg_addr[3:2]} >= LAT_WORD_LIMIT));
   wire dec_bad = !(dec_select || dec_rtag || dec_latent || dec_window || dec_count) ||
-      (cfg_we && dec_window && dec_win_ro) || (cfg_we && dec_count);
+      (cfg_we && dec_window && dec_win_ro) || (cfg_we && dec_count) || dec_index_bad;
   wire dec_local = dec_select || dec_rtag || dec_latent || (dec_window && dec_win_cmd && !cfg_we);
   wire [1:0] dec_lat_word = cfg_addr[3:2];
 
@@ -99,10 +108,10 @@ module icn_frer_regs (
   reg  [31:0] rdata_q;
 
   // Latent errors: a set in the cycle of a clear wins
-  wire [NF-1:0] lat_set = lat_valid ? ({{(NF - 1) {1'b0}}, 1'b1} << lat_fn) : {NF{1'b0}};
-  reg  [NF-1:0] lat_clear;
+  wire [LW-1:0] lat_set = lat_valid ? ({{(LW - 1) {1'b0}}, 1'b1} << lat_fn) : {LW{1'b0}};
+  reg  [LW-1:0] lat_clear;
   always @(*) begin
-    lat_clear = {NF{1'b0}};
+    lat_clear = {LW{1'b0}};
     if (acc_state_q == ACC_IDLE && cfg_req && cfg_we && dec_latent)
       lat_clear[32*dec_lat_word+:32] = cfg_wdata;
   end
@@ -112,7 +121,7 @@ module icn_frer_regs (
       acc_state_q  <= ACC_IDLE;
       reg_select_q <= 7'd0;
       reg_rtag_q   <= {2 * NL{1'b0}};
-      reg_latent_q <= {NF{1'b0}};
+      reg_latent_q <= {LW{1'b0}};
       op_kind_q    <= ICN_FRER_OP_READ;
       op_reg_q     <= 3'd0;
       op_wdata_q   <= 32'd0;

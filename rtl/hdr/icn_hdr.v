@@ -5,7 +5,10 @@
 // order) for the frame, and queue both answers until the result can be written into frame
 // info. Up to four frames are in flight between the post and the frame info write.
 
-module icn_hdr (
+module icn_hdr #(
+    parameter SID_ENTRIES = 128,
+    parameter FRER_FUNCS  = 128
+) (
     input wire clk,
     input wire rst_n,
 
@@ -313,7 +316,10 @@ module icn_hdr (
   wire hdr_id_hit;
   wire [6:0] hdr_id_handle;
 
-  icn_stream_id u_stream_id (
+  icn_stream_id #(
+      .SID_ENTRIES(SID_ENTRIES),
+      .FRER_FUNCS (FRER_FUNCS)
+  ) u_stream_id (
       .clk      (clk),
       .rst_n    (rst_n),
       .cfg_req  (cfg_sid_req),

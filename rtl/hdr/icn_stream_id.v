@@ -1,9 +1,12 @@
-// Stream identification. The 128 entries sit in flops and every entry compares its key with
+// Stream identification. The entries sit in flops and every entry compares its key with
 // the frame in the first stage. The second stage picks the lowest matching entry through a
 // binary tree that carries the entry's handle, so no index has to be turned back into a
 // handle. A lookup is taken every cycle and answers exactly two cycles later.
 
-module icn_stream_id (
+module icn_stream_id #(
+    parameter SID_ENTRIES = 128,
+    parameter FRER_FUNCS  = 128
+) (
     input wire clk,
     input wire rst_n,
 
@@ -35,9 +38,12 @@ module icn_stream_id (
   `include "icn_frer_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NE = ICN_SID_ENTRIES;
+  localparam NE = SID_ENTRIES;
   localparam HW = ICN_HANDLE_W;
-  localparam LEVELS = 7;
+  localparam LEVELS = $clog2(NE);
+  localparam EW = (NE > 1) ? LEVELS : 1;
+  localparam [7:0] ENTRY_LIMIT = NE[7:0];
+  localparam [7:0] HANDLE_LIMIT = FRER_FUNCS[7:0];
 
   // Entries
   reg  [  NE-1:0] sid_valid_q;
@@ -47,16 +53,21 @@ module icn_stream_id (
   reg  [  HW-1:0] sid_handle_q       [0:NE-1];
 
   // Register decode
-  wire [  HW-1:0] cfg_entry = cfg_addr[10:4];
+  // An entry at or above the table's size and a handle with no FRER function are refused.
+  wire [     6:0] cfg_block = cfg_addr[10:4];
+  wire [  EW-1:0] cfg_entry = cfg_block[EW-1:0];
   wire [     1:0] cfg_word = cfg_addr[3:2];
-  wire            cfg_bad = cfg_addr[11] || (cfg_word == 2'd3);
+  wire            cfg_handle_bad = cfg_we && (cfg_word == ICN_SID_REG_CTRL) &&
+      ({1'b0, cfg_wdata[8+:HW]} >= HANDLE_LIMIT);
+  wire            cfg_bad = cfg_addr[11] || (cfg_word == 2'd3) || ({1'b0, cfg_block} >= ENTRY_LIMIT) ||
+      cfg_handle_bad;
 
   reg             sid_ack_q;
   reg             sid_err_q;
   reg  [    31:0] sid_rdata_q;
   reg  [    31:0] sid_read_value;
   reg             sid_hwr_q;
-  reg  [  HW-1:0] sid_hwr_entry_q;
+  reg  [  EW-1:0] sid_hwr_entry_q;
   reg  [  HW-1:0] sid_hwr_handle_q;
 
   always @(*) begin
@@ -115,7 +126,7 @@ module icn_stream_id (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sid_hwr_q        <= 1'b0;
-      sid_hwr_entry_q  <= {HW{1'b0}};
+      sid_hwr_entry_q  <= {EW{1'b0}};
       sid_hwr_handle_q <= {HW{1'b0}};
     end else begin
       sid_hwr_q <= sid_hwr;

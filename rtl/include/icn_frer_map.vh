@@ -5,6 +5,7 @@ localparam [11:0] ICN_SID_REG_STRIDE     = 12'h010;
 localparam [1:0]  ICN_SID_REG_MAC_LO     = 2'd0;
 localparam [1:0]  ICN_SID_REG_MAC_HI     = 2'd1;
 localparam [1:0]  ICN_SID_REG_CTRL       = 2'd2;
+// full-size table, the default of the top's SID_ENTRIES
 localparam        ICN_SID_ENTRIES        = 128;
 localparam        ICN_HANDLE_W           = 7;
 
@@ -14,6 +15,7 @@ localparam [11:0] ICN_FRER_REG_PORT_RTAG = 12'h004;
 localparam [11:0] ICN_FRER_REG_LATENT    = 12'h010;
 localparam [11:0] ICN_FRER_REG_WINDOW    = 12'h100;
 localparam [11:0] ICN_FRER_REG_COUNT     = 12'h120;
+// full-size table, the default of the top's FRER_FUNCS
 localparam        ICN_FRER_FUNCS         = 128;
 localparam        ICN_FRER_COUNTERS      = 8;
 

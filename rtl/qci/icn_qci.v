@@ -1,11 +1,15 @@
-// Per-stream filtering and policing (IEEE 802.1Qci): 128 stream filters, 16 stream gates and
-// 64 flow meters, run as one step of the frame-end pipeline between the header checks and
+// Per-stream filtering and policing (IEEE 802.1Qci): stream filters, 16 stream gates and
+// flow meters, run as one step of the frame-end pipeline between the header checks and
 // admission. The frame-end pipeline hands in each good frame and gets a pass or a drop reason,
 // and possibly a new class, in order. Meter refreshes, latch clears, meter register accesses
 // and the reset walk are operations of the same pipeline, which is the only writer of the
 // meter buckets, the latches and the gate octet allowances.
 
-module icn_qci (
+module icn_qci #(
+    parameter FILTERS    = 128,
+    parameter METERS     = 64,
+    parameter FRER_FUNCS = 128
+) (
     input wire clk,
     input wire rst_n,
 
@@ -146,7 +150,9 @@ module icn_qci (
 
   reg          init_done_q;
 
-  icn_qci_match u_match (
+  icn_qci_match #(
+      .FILTERS(FILTERS)
+  ) u_match (
       .clk           (clk),
       .rst_n         (rst_n),
       .cmp_skip      (cmp_skip),
@@ -166,7 +172,9 @@ module icn_qci (
       .reg_ctrl_rdata(ctrl_rdata)
   );
 
-  icn_qci_issue u_issue (
+  icn_qci_issue #(
+      .METERS(METERS)
+  ) u_issue (
       .clk         (clk),
       .rst_n       (rst_n),
       .frames_on   (init_done_q),
@@ -213,7 +221,10 @@ module icn_qci (
       .sweep_meter (sweep_meter)
   );
 
-  icn_qci_pipe u_pipe (
+  icn_qci_pipe #(
+      .FILTERS(FILTERS),
+      .METERS (METERS)
+  ) u_pipe (
       .clk           (clk),
       .rst_n         (rst_n),
       .op_valid      (op_valid),
@@ -294,7 +305,9 @@ module icn_qci (
       .st_oper_len   (st_oper_len)
   );
 
-  icn_qci_counters u_counters (
+  icn_qci_counters #(
+      .FILTERS(FILTERS)
+  ) u_counters (
       .clk      (clk),
       .rst_n    (rst_n),
       .init_done(cnt_init_done),
@@ -309,7 +322,11 @@ module icn_qci (
       .rd_data  (cnt_data)
   );
 
-  icn_qci_regs u_regs (
+  icn_qci_regs #(
+      .FILTERS   (FILTERS),
+      .METERS    (METERS),
+      .FRER_FUNCS(FRER_FUNCS)
+  ) u_regs (
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg_req       (cfg_req),

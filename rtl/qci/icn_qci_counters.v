@@ -3,7 +3,9 @@
 // are at least four cycles apart, so a row is never read while its last write is pending. A
 // register read takes a cycle without an event.
 
-module icn_qci_counters (
+module icn_qci_counters #(
+    parameter FILTERS = 128
+) (
     input wire clk,
     input wire rst_n,
 
@@ -31,6 +33,9 @@ module icn_qci_counters (
   localparam NC = ICN_QCI_COUNTERS;
   localparam CW = ICN_QCI_CNT_W;
   localparam RW = NC * CW;
+  localparam FW = (FILTERS > 1) ? $clog2(FILTERS) : 1;
+  localparam integer LAST_INDEX = FILTERS - 1;
+  localparam [6:0] LAST_ROW = LAST_INDEX[6:0];
 
   // Init walk
   reg       ct_walk_q;
@@ -42,7 +47,7 @@ module icn_qci_counters (
       ct_walk_row_q <= 7'd0;
     end else if (ct_walk_q) begin
       ct_walk_row_q <= ct_walk_row_q + 7'd1;
-      if (ct_walk_row_q == 7'd127) ct_walk_q <= 1'b0;
+      if (ct_walk_row_q == LAST_ROW) ct_walk_q <= 1'b0;
     end
   end
 
@@ -63,16 +68,16 @@ module icn_qci_counters (
   assign rd_gnt = rd_req && !ev_valid && !ct_walk_q;
 
   icn_ram_1r1w #(
-      .DEPTH (ICN_QCI_FILTERS),
+      .DEPTH (FILTERS),
       .WIDTH (RW),
-      .ADDR_W(7)
+      .ADDR_W(FW)
   ) u_count_ram (
       .clk    (clk),
       .wr_en  (ct_wr_en),
-      .wr_addr(ct_wr_row),
+      .wr_addr(ct_wr_row[FW-1:0]),
       .wr_data(ct_wr_data),
       .rd_en  (ct_rd_en),
-      .rd_addr(ct_rd_row),
+      .rd_addr(ct_rd_row[FW-1:0]),
       .rd_data(ct_row)
   );
 

@@ -6,7 +6,9 @@
 // frame or register operation on m also stays out of the round in which slot 3 refreshes m.
 // The refresh itself therefore never waits.
 
-module icn_qci_issue (
+module icn_qci_issue #(
+    parameter METERS = 64
+) (
     input wire clk,
     input wire rst_n,
 
@@ -71,7 +73,8 @@ module icn_qci_issue (
   `include "icn_qci_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer LAST_METER = ICN_QCI_METERS - 1;
+  localparam integer LAST_METER = METERS - 1;
+  localparam [6:0] METER_LIMIT = METERS[6:0];
 
   reg  [ 1:0] iss_slot_q;
   reg         iss_walk_q;
@@ -187,6 +190,10 @@ module icn_qci_issue (
   wire iss_sw_go = sw_valid && (iss_slot_q == ICN_QCI_SW_SLOT) && !iss_sw_block && !iss_walk_q;
   wire iss_bg_go = iss_slot_q == ICN_QCI_BG_SLOT;
 
+  // The sweep keeps its 64 steps at every size, because the meter rates are given per
+  // 640 ns, and a step with no meter issues nothing.
+  wire iss_bg_op = iss_bg_go && (iss_walk_q || ({1'b0, iss_sweep_q} < METER_LIMIT));
+
   assign sw_ready = iss_sw_go;
 
   // Slot counter, walk and sweep
@@ -231,7 +238,7 @@ module icn_qci_issue (
     end
   end
 
-  assign op_valid     = iss_frame_go || iss_sw_go || iss_bg_go;
+  assign op_valid     = iss_frame_go || iss_sw_go || iss_bg_op;
   assign op_kind      = iss_kind;
   assign op_meter_use = iss_use;
   assign op_meter     = iss_meter;

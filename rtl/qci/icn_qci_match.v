@@ -1,9 +1,11 @@
-// Stream filter table and its match. The keys and controls of all 128 filters are flops. In
+// Stream filter table and its match. The keys and controls of all filters are flops. In
 // the first cycle every filter compares its key with the frame and the hits are registered. In
 // the second a binary tree picks the lowest hit, each node carrying the filter number and
 // controls of its lower hit, so no index is decoded after the tree.
 
-module icn_qci_match (
+module icn_qci_match #(
+    parameter FILTERS = 128
+) (
     input wire clk,
     input wire rst_n,
 
@@ -34,10 +36,14 @@ module icn_qci_match (
   `include "icn_qci_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NF = ICN_QCI_FILTERS;
+  localparam NF = FILTERS;
   localparam KW = ICN_QCI_FK_W;
   localparam CW = ICN_QCI_FC_W;
-  localparam LEVELS = 7;
+  localparam LEVELS = $clog2(NF);
+  localparam FW = (NF > 1) ? LEVELS : 1;
+
+  // the register block refuses a filter number at or above NF
+  wire [FW-1:0] reg_index = reg_filter[FW-1:0];
 
   reg [KW-1:0] mt_key_q [0:NF-1];
   reg [CW-1:0] mt_ctrl_q[0:NF-1];
@@ -51,13 +57,13 @@ module icn_qci_match (
         mt_ctrl_q[f] <= {CW{1'b0}};
       end
     end else begin
-      if (reg_key_we) mt_key_q[reg_filter] <= reg_key_wdata;
-      if (reg_ctrl_we) mt_ctrl_q[reg_filter] <= reg_ctrl_wdata;
+      if (reg_key_we) mt_key_q[reg_index] <= reg_key_wdata;
+      if (reg_ctrl_we) mt_ctrl_q[reg_index] <= reg_ctrl_wdata;
     end
   end
 
-  assign reg_key_rdata  = mt_key_q[reg_filter];
-  assign reg_ctrl_rdata = mt_ctrl_q[reg_filter];
+  assign reg_key_rdata  = mt_key_q[reg_index];
+  assign reg_ctrl_rdata = mt_ctrl_q[reg_index];
 
   // Compare
   reg [NF-1:0] mt_hits;
@@ -115,6 +121,13 @@ module icn_qci_match (
     end
   endgenerate
 
+  reg [   6:0] tr_filter;
+
+  always @(*) begin
+    tr_filter              = 7'd0;
+    tr_filter[LEVELS-1:0] = tr_idx[LEVELS][LEVELS-1:0];
+  end
+
   reg          mt_hit_q;
   reg [   6:0] mt_filter_q;
   reg [CW-1:0] mt_pick_q;
@@ -126,7 +139,7 @@ module icn_qci_match (
       mt_pick_q   <= {CW{1'b0}};
     end else if (tree_load) begin
       mt_hit_q    <= tr_hit[LEVELS][0];
-      mt_filter_q <= tr_idx[LEVELS][LEVELS-1:0];
+      mt_filter_q <= tr_filter;
       mt_pick_q   <= tr_ctrl[LEVELS][CW-1:0];
     end
   end

@@ -5,7 +5,10 @@
 // stalls. The entry rules keep two operations of one meter apart, and the latches need none
 // because only M3 reads and writes them and operations enter at least one cycle apart.
 
-module icn_qci_pipe (
+module icn_qci_pipe #(
+    parameter FILTERS = 128,
+    parameter METERS  = 64
+) (
     input wire clk,
     input wire rst_n,
 
@@ -68,6 +71,9 @@ module icn_qci_pipe (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam NG = ICN_QCI_GATES;
+  localparam NF = FILTERS;
+  localparam FW = (FILTERS > 1) ? $clog2(FILTERS) : 1;
+  localparam MW = (METERS > 1) ? $clog2(METERS) : 1;
   localparam OW = ICN_QCI_OCT_W;
   localparam OPW = 3 + 1 + 6 + 1 + 7 + 23 + 1 + 11 + 4 + 7 + 3 + 32;
 
@@ -133,30 +139,30 @@ module icn_qci_pipe (
   wire        ram_rd_en = vld_q[0] && rec_q[0][R_USE];
 
   icn_ram_1r1w #(
-      .DEPTH (ICN_QCI_METERS),
+      .DEPTH (METERS),
       .WIDTH (ICN_QCI_MC_W),
-      .ADDR_W(6)
+      .ADDR_W(MW)
   ) u_cfg_ram (
       .clk    (clk),
       .wr_en  (mc_wr_en),
-      .wr_addr(rec_q[3][R_METER+:6]),
+      .wr_addr(rec_q[3][R_METER+:MW]),
       .wr_data(mc_wr),
       .rd_en  (ram_rd_en),
-      .rd_addr(rec_q[0][R_METER+:6]),
+      .rd_addr(rec_q[0][R_METER+:MW]),
       .rd_data(mc_rd)
   );
 
   icn_ram_1r1w #(
-      .DEPTH (ICN_QCI_METERS),
+      .DEPTH (METERS),
       .WIDTH (ICN_QCI_MS_W),
-      .ADDR_W(6)
+      .ADDR_W(MW)
   ) u_bucket_ram (
       .clk    (clk),
       .wr_en  (ms_wr_en),
-      .wr_addr(rec_q[5][R_METER+:6]),
+      .wr_addr(rec_q[5][R_METER+:MW]),
       .wr_data(ms_wr),
       .rd_en  (ram_rd_en),
-      .rd_addr(rec_q[0][R_METER+:6]),
+      .rd_addr(rec_q[0][R_METER+:MW]),
       .rd_data(ms_rd)
   );
 
@@ -178,7 +184,7 @@ module icn_qci_pipe (
   wire [    6:0] m2_filter = m2[R_FILTER+:7];
   wire [    3:0] m2_gate = m2[R_CTRL+ICN_QCI_FC_GATE_LSB+:4];
 
-  reg  [  127:0] pp_blocked_q;
+  reg  [   NF-1:0] pp_blocked_q;
   reg  [   NG-1:0] pp_inv_q;
   reg  [   NG-1:0] pp_octx_q;
   reg  [   OW-1:0] pp_rem_q      [0:NG-1];
@@ -205,7 +211,7 @@ module icn_qci_pipe (
       m3_inv_en_q    <= 1'b0;
       m3_oct_en_q    <= 1'b0;
     end else begin
-      m3_blocked_q   <= pp_blocked_q[m2_filter];
+      m3_blocked_q   <= pp_blocked_q[m2_filter[FW-1:0]];
       m3_open_q      <= gate_open[m2_gate];
       m3_ipv_q       <= gate_ipv[4*m2_gate+:4];
       m3_oct_valid_q <= gate_oct_valid[m2_gate];
@@ -286,13 +292,13 @@ module icn_qci_pipe (
   integer g;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pp_blocked_q <= 128'd0;
+      pp_blocked_q <= {NF{1'b0}};
       pp_inv_q     <= {NG{1'b0}};
       pp_octx_q    <= {NG{1'b0}};
       for (g = 0; g < NG; g = g + 1) pp_rem_q[g] <= {OW{1'b0}};
     end else begin
-      if (m3_frame && !m3_blocked_q && m3_oversize && m3_ben) pp_blocked_q[m3_filter] <= 1'b1;
-      if (m3_fclear) pp_blocked_q[m3_index] <= 1'b0;
+      if (m3_frame && !m3_blocked_q && m3_oversize && m3_ben) pp_blocked_q[m3_filter[FW-1:0]] <= 1'b1;
+      if (m3_fclear) pp_blocked_q[m3_index[FW-1:0]] <= 1'b0;
 
       if (m3_frame && !m3_drop_sdu && m3_closed && m3_inv_en_q) pp_inv_q[m3_gate] <= 1'b1;
       if (m3_frame && !m3_drop_sdu && !m3_closed && m3_oct_fail && m3_oct_en_q)
@@ -308,7 +314,14 @@ module icn_qci_pipe (
     end
   end
 
-  assign filter_blocked = pp_blocked_q;
+  // the latches of absent filters read as clear
+  generate
+    if (NF < 128) begin : g_blocked_pad
+      assign filter_blocked[127:NF] = {(128 - NF) {1'b0}};
+    end
+  endgenerate
+
+  assign filter_blocked[NF-1:0] = pp_blocked_q;
   assign gate_inv       = pp_inv_q;
   assign gate_octx      = pp_octx_q;
 

@@ -4,7 +4,11 @@
 // ConfigChange is checked here for its static rules and then by the gate engine for a base time
 // in the future, and the access completes with the engine's answer.
 
-module icn_qci_regs (
+module icn_qci_regs #(
+    parameter FILTERS    = 128,
+    parameter METERS     = 64,
+    parameter FRER_FUNCS = 128
+) (
     input wire clk,
     input wire rst_n,
 
@@ -93,6 +97,9 @@ module icn_qci_regs (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam NG = ICN_QCI_GATES;
+  localparam [7:0] FILTER_LIMIT = FILTERS[7:0];
+  localparam [6:0] METER_LIMIT = METERS[6:0];
+  localparam [7:0] HANDLE_LIMIT = FRER_FUNCS[7:0];
   localparam [29:0] IVL_MIN = ICN_QCI_IVL_MIN;
   localparam [29:0] IVL_MAX = ICN_QCI_IVL_MAX;
   localparam [29:0] NS_MAX = 30'd999_999_999;
@@ -190,6 +197,18 @@ module icn_qci_regs (
     st_pend[gsel]
   };
   wire [ 9:0] rg_gate_ctrl = rg_gate_ctrl_q[gsel];
+
+  // A write that names a filter, meter or stream handle beyond the table is refused
+  reg         wr_index_bad;
+  always @(*) begin
+    case (a)
+      ICN_QCI_REG_FILTER_SELECT: wr_index_bad = {1'b0, cfg_wdata[6:0]} >= FILTER_LIMIT;
+      ICN_QCI_REG_METER_SELECT: wr_index_bad = {1'b0, cfg_wdata[5:0]} >= METER_LIMIT;
+      ICN_QCI_REG_FILTER_KEY: wr_index_bad = {1'b0, cfg_wdata[14:8]} >= HANDLE_LIMIT;
+      ICN_QCI_REG_FILTER_CTRL: wr_index_bad = {1'b0, cfg_wdata[29:24]} >= METER_LIMIT;
+      default: wr_index_bad = 1'b0;
+    endcase
+  end
 
   // Simple registers: read data, error, and whether the write is allowed
   reg  [31:0] simple_rdata;
@@ -398,7 +417,7 @@ module icn_qci_regs (
             end else if (simple_hit) begin
               rg_ack_q   <= 1'b1;
               rg_rdata_q <= simple_rdata;
-              if (cfg_we && (simple_ro || simple_locked)) begin
+              if (cfg_we && (simple_ro || simple_locked || wr_index_bad)) begin
                 rg_err_q <= 1'b1;
               end else if (cfg_we) begin
                 case (a)

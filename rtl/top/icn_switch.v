@@ -10,7 +10,11 @@ module icn_switch #(
     parameter NUM_TRUNK   = 2,
     parameter BUF_CELLS   = 1536,
     parameter NUM_DESC    = 2048,
-    parameter FDB_ENTRIES = 2048
+    parameter FDB_ENTRIES = 2048,
+    parameter SID_ENTRIES = 128,
+    parameter QCI_FILTERS = 128,
+    parameter QCI_METERS  = 64,
+    parameter FRER_FUNCS  = 128
 ) (
     input wire clk_core,
     input wire rst_core_n,
@@ -1276,7 +1280,10 @@ module icn_switch #(
   );
 
   // Header pipeline
-  icn_hdr u_hdr (
+  icn_hdr #(
+      .SID_ENTRIES(SID_ENTRIES),
+      .FRER_FUNCS (FRER_FUNCS)
+  ) u_hdr (
       .clk             (clk_core),
       .rst_n           (core_rst_n),
       .post_valid      (post_valid),
@@ -1449,7 +1456,11 @@ module icn_switch #(
   );
 
   // Stream filtering and policing
-  icn_qci u_qci (
+  icn_qci #(
+      .FILTERS   (QCI_FILTERS),
+      .METERS    (QCI_METERS),
+      .FRER_FUNCS(FRER_FUNCS)
+  ) u_qci (
       .clk          (clk_core),
       .rst_n        (core_rst_n),
       .init_done    (qci_init_done),
@@ -1481,7 +1492,9 @@ module icn_switch #(
   );
 
   // Frame replication and elimination
-  icn_frer u_frer (
+  icn_frer #(
+      .FUNCS(FRER_FUNCS)
+  ) u_frer (
       .clk         (clk_core),
       .rst_n       (core_rst_n),
       .init_done   (frer_init_done),

@@ -2,9 +2,12 @@
 
 `timescale 1ns / 1ps
 
-module tb_stream_id;
+module tb_stream_id #(
+    parameter int SID_ENTRIES = 128,
+    parameter int FRER_FUNCS  = 128
+);
 
-  localparam NE = 128;
+  localparam NE = SID_ENTRIES;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -27,7 +30,10 @@ module tb_stream_id;
   wire        id_hit;
   wire [ 6:0] id_handle;
 
-  icn_stream_id dut (
+  icn_stream_id #(
+      .SID_ENTRIES(SID_ENTRIES),
+      .FRER_FUNCS (FRER_FUNCS)
+  ) dut (
       .clk      (clk),
       .rst_n    (rst_n),
       .cfg_req  (cfg_req),
@@ -95,8 +101,10 @@ module tb_stream_id;
     endcase
   endfunction
 
-  function automatic bit addr_bad(bit [11:0] addr);
-    return addr[11] || (addr[3:2] == 2'd3);
+  // an entry beyond the table, or a handle with no FRER function, is refused
+  function automatic bit addr_bad(bit [11:0] addr, bit we, bit [31:0] data);
+    return addr[11] || (addr[3:2] == 2'd3) || (int'(addr[10:4]) >= NE) ||
+        (we && addr[3:2] == 2'd2 && int'(data[14:8]) >= FRER_FUNCS);
   endfunction
 
   // Expected answers: hit and handle of the lowest entry that matches
@@ -126,7 +134,8 @@ module tb_stream_id;
     return a;
   endfunction
 
-  // Pools that make collisions likely
+  // Pools that make collisions likely, smaller for a small table
+  localparam int POOL = (NE < 128) ? NE / 4 : 64;
   bit [47:0] mac_pool[64];
   bit [11:0] vid_pool[4];
 
@@ -154,7 +163,7 @@ module tb_stream_id;
         lookups++;
       end
       if (cfg_req) begin
-        acc_expect_err = addr_bad(cfg_addr);
+        acc_expect_err = addr_bad(cfg_addr, cfg_we, cfg_wdata);
         acc_expect = (cfg_we || acc_expect_err) ? 32'd0 : model_read(cfg_addr);
         if (cfg_we && !acc_expect_err) model_write(cfg_addr, cfg_wdata);
       end
@@ -191,8 +200,8 @@ module tb_stream_id;
       end
 
       id_valid <= ($urandom_range(0, 99) < look_pct);
-      id_da    <= ($urandom_range(0, 9) == 0) ? {$urandom, $urandom} : mac_pool[$urandom_range(0, 63)];
-      id_sa    <= ($urandom_range(0, 9) == 0) ? {$urandom, $urandom} : mac_pool[$urandom_range(0, 63)];
+      id_da    <= ($urandom_range(0, 9) == 0) ? {$urandom, $urandom} : mac_pool[$urandom_range(0, POOL - 1)];
+      id_sa    <= ($urandom_range(0, 9) == 0) ? {$urandom, $urandom} : mac_pool[$urandom_range(0, POOL - 1)];
       id_vid   <= vid_pool[$urandom_range(0, 3)];
     end
   end
@@ -220,7 +229,7 @@ module tb_stream_id;
 
   // A third of the entries copy the key of another, so that several entries match
   task automatic program_entry(int e);
-    bit [47:0] mac = mac_pool[$urandom_range(0, 63)];
+    bit [47:0] mac = mac_pool[$urandom_range(0, POOL - 1)];
     bit [11:0] vid = vid_pool[$urandom_range(0, 3)];
     bit [31:0] ctrl;
     int other = $urandom_range(0, NE - 1);
@@ -231,6 +240,7 @@ module tb_stream_id;
     write(12'(16 * e), mac[31:0]);
     write(12'(16 * e + 4), {$urandom_range(0, 15), 4'd0, vid, mac[47:32]});
     ctrl = $urandom;
+    ctrl[14:8] = 7'(int'(ctrl[14:8]) % FRER_FUNCS);
     ctrl[0] = ($urandom_range(0, 3) != 0);
     write(12'(16 * e + 8), ctrl);
   endtask
