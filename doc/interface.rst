@@ -14,15 +14,29 @@ and frame replication and elimination.
 Parameters
 ----------
 
-===============  =========  ====================  =================================
+===============  =========  ====================  ====================================
 Parameter        Full size  Layout configuration  Meaning
-===============  =========  ====================  =================================
+===============  =========  ====================  ====================================
 ``NUM_SPUR``     12         4                     spur ports present, from port 0
 ``NUM_TRUNK``    2          1                     trunk ports present, from port 12
 ``BUF_CELLS``    1,536      1,536                 128-byte buffer cells
 ``NUM_DESC``     2,048      2,048                 queue descriptors
 ``FDB_ENTRIES``  2,048      2,048                 FDB entries, 4 ways per bucket
-===============  =========  ====================  =================================
+``SID_ENTRIES``  128        16                    stream identification entries
+``QCI_FILTERS``  128        32                    stream filters
+``QCI_METERS``   64         8                     flow meters
+``FRER_FUNCS``   128        64                    FRER functions, and stream handles
+===============  =========  ====================  ====================================
+
+The table sizes are powers of two. Elsewhere this document gives the full size. In a
+configuration with a smaller table, an access that names an entry at or above the table's size,
+by its address or by an index field written to a register, completes with ``pslverr`` and
+changes nothing. The index fields keep their full-size width. A stream handle names a FRER
+function, so a handle at or above ``FRER_FUNCS`` is refused in ``STREAM_CTRL`` and
+``FILTER_KEY`` alike. For example, with 16 stream identification entries, a read of
+0xA100 (entry 16) and a write of 40 to ``METER_SELECT`` with 8 meters both answer
+``pslverr``. The 16 stream gates, the meter refresh every 640 ns and every other timing rule are
+the same at every size.
 
 Port numbers never change with the configuration: spurs are 0 to 11, trunks 12 and 13, the host
 port 14. A port that is not present has no logic, is never a VLAN member in effect, and reads as

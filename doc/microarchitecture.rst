@@ -46,6 +46,34 @@ FRER                   ``icn_frer``                       sequence generation an
 Qci                    ``icn_qci``                        stream filters, stream gates, flow meters
 =====================  =================================  ============================================
 
+Table sizes
+-----------
+
+The tables sized by a parameter of ``icn_switch`` are listed in the interface specification
+(Parameters). Each parameter is passed down by name to the units that hold the table, and the
+widths of RAM addresses and of the lowest-hit trees follow from it. Entry numbers between units
+keep their full-size width, and the register blocks refuse any number at or above the size, so
+the upper bits are always 0.
+
+The layout build sets its sizes in ``syn/layout_params``, which lint, elaboration and the layout
+flow all read. We picked them by where each table's RAM lands, because an array of up to 4,096
+bits becomes flops and a larger one becomes macros.
+
+======================  =========  ======  ==================================================
+Table                   Full size  Layout  Storage at the layout size
+======================  =========  ======  ==================================================
+Stream identification   128        16      flops, 16 entries of 69 bits
+Stream filters          128        32      32 keys in flops, counters in 3 register files
+Flow meters             64         8       settings and buckets in flops (1,320 bits)
+FRER functions          128        64      3 tables in 9 register files, as at full size
+======================  =========  ======  ==================================================
+
+FRER functions stay at 64 because each of their three tables drops under the flop limit below
+64 entries, so 16 functions would cost about 7,700 flop bits and save no macro. The meter sweep
+keeps its 64 steps at every size, since the meter rates are given per 640 ns, and a step with
+no meter issues nothing. The stream gates, the buffer, the descriptors and the FDB keep their
+full size in the layout build.
+
 Conventions
 -----------
 

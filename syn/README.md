@@ -2,8 +2,8 @@
 
 The switch is built with OpenROAD-flow-scripts on the ASAP7 PDK, with the core clock at
 400 MHz. We synthesize the full-size switch (12 spurs, 2 trunks) to check timing at the slow
-corner, and we lay out a smaller configuration (4 spurs, 1 trunk) that keeps the full packet
-buffer and every table, so the floorplan sees the real macro count. Both builds read the same
+corner, and we lay out a smaller configuration (4 spurs, 1 trunk) with smaller stream tables,
+whose parameters are listed in `syn/layout_params`. Both builds read the same
 `syn/config.mk` and `syn/constraint.sdc`, and `FLOW_HOME` must point to the flow folder of
 OpenROAD-flow-scripts.
 
@@ -177,11 +177,27 @@ machine, so a busier machine can push it past the 600 s limit.
 
 ## Layout build
 
-The layout build sets `NUM_SPUR=4` and `NUM_TRUNK=1` through `VERILOG_TOP_PARAMS`. Its die is
-570 um square with a 5 um margin to the core. The macros set this size. There are 37
-`fakeram7_2048x39` (24 for the packet buffer) and 9 `fakeregfile_128x64`, each with a 2 um
-halo, and together they fill about half of the core, while the standard cells need only
-about 20,000 um2. The build is complete when every net is routed, DRC is clean, and setup
+The layout build passes every line of `syn/layout_params` to `icn_switch` through
+`VERILOG_TOP_PARAMS`, and `make lint` and `make elab` read the same file, so the three never
+disagree. The file holds these values.
+
+| Parameter | Full size | Layout build |
+| --- | --- | --- |
+| `NUM_SPUR` | 12 | 4 |
+| `NUM_TRUNK` | 2 | 1 |
+| `SID_ENTRIES` | 128 | 16 |
+| `QCI_FILTERS` | 128 | 32 |
+| `QCI_METERS` | 64 | 8 |
+| `FRER_FUNCS` | 128 | 64 |
+
+The packet buffer (1,536 cells), the descriptors, the FDB and the 16 stream gates keep their
+full size. The microarchitecture document (Table sizes) gives the reason for each value.
+
+Its die is 570 um square with a 5 um margin to the core. The macros set this size. The
+figures that follow were counted before the stream tables shrank, which removed the four
+register files of the meters. There were 37 `fakeram7_2048x39` (24 for the packet buffer) and
+9 `fakeregfile_128x64`, each with a 2 um halo, and together they filled about half of the core.
+The build is complete when every net is routed, DRC is clean, and setup
 and hold slack is non-negative at both the slow (WC) and fast (BC) corners. The macros
 have no GDS, so `GDS_ALLOW_EMPTY` lets the final merge go through without them.
 
@@ -213,3 +229,51 @@ The test ends with `TEST PASSED` or `TEST FAILED`. It runs for well over half an
 not part of `make test`. The same testbench runs on the RTL in Icarus with `rtl/icn_switch.f`
 and `rtl/sim_models.f` in place of the netlist and cell models, which is a quick way to check
 the testbench itself.
+
+## Size estimate
+
+`python3 syn/size.py full` and `python3 syn/size.py layout` elaborate the switch with slang,
+keeping the hierarchy, run `proc` and `opt_clean`, and add up Yosys `stat -width` per
+top-level instance. Flop bits count every flip-flop cell. Array bits are the arrays still held
+as memories after `proc`, all of them under the 4,096-bit limit, so they become flops too.
+Instances of one kind are added up (six schedulers in the layout build). A gate-level count
+was also tried (`techmap` of one instance of each unit), but Yosys needed more than 4.5 GB for
+it, so it was stopped, and the table gives no cell counts.
+
+| Unit | Full size, flop bits | Full size, array bits | Layout, flop bits | Layout, array bits |
+| --- | --- | --- | --- | --- |
+| `g_path[*].g_on.u_sched` (15) | 75,312 | 0 | 30,006 | 0 |
+| `g_spur[*].g_on.u_port` (12) | 31,872 | 2,592 | 10,624 | 864 |
+| `u_qci` | 18,327 | 0 | 14,675 | 1,320 |
+| `u_bqm` | 10,018 | 4,054 | 10,018 | 4,054 |
+| `u_hdr` | 9,722 | 1,252 | 1,879 | 1,252 |
+| `g_path[*].g_on.u_reader` (15) | 5,115 | 7,980 | 2,046 | 3,192 |
+| `g_trunk[*].g_on.u_port` (2) | 5,014 | 880 | 2,507 | 440 |
+| `g_path[*].g_on.g_pre.u_pre_reader` (14) | 4,774 | 7,448 | 1,705 | 2,660 |
+| `g_path[*].g_on.u_writer` (15) | 4,215 | 5,940 | 1,686 | 2,376 |
+| `g_path[*].g_on.g_pre.u_pre_writer` (14) | 3,934 | 5,544 | 1,405 | 1,980 |
+| `u_frer` | 2,094 | 0 | 2,030 | 0 |
+| `u_reassembly` | 1,943 | 0 | 710 | 0 |
+| `u_fwd` | 1,741 | 32 | 1,741 | 32 |
+| `u_ts` | 1,525 | 4,764 | 1,525 | 4,764 |
+| `u_regs` | 1,256 | 0 | 1,256 | 0 |
+| `u_mib` | 1,043 | 104 | 1,043 | 104 |
+| `u_time` | 1,036 | 0 | 1,036 | 0 |
+| `u_fe` | 603 | 2,696 | 603 | 2,696 |
+| `u_host` | 433 | 0 | 433 | 0 |
+| `u_sched_regs` | 148 | 0 | 148 | 0 |
+| `u_tick` | 20 | 0 | 20 | 0 |
+| `u_core_rst` | 2 | 0 | 2 | 0 |
+| total | 180,147 | 43,286 | 87,098 | 25,734 |
+
+Instance counts in parentheses are those of the full size. The layout build has six
+schedulers, writers and readers, five preemptable writers and readers, four spur ports and one
+trunk port.
+
+The layout build still holds about 113 thousand flop and array bits. At one to three
+cells a bit that is far past the 60,000 cells that can be routed here, and the tables of
+this change are no longer what dominates. The six schedulers alone hold 30,006 flop bits, and
+after them come `u_qci` (14,675, most of it the 16 stream gates), the four spur ports with
+their merge sublayers (10,624), and the buffer and queue manager (10,018). The
+`synth-units` table above puts one scheduler at 35,332 cells, which makes the six about
+210,000 cells on their own.
