@@ -65,6 +65,8 @@ module icn_frer_pipe #(
   // Stage registers
   reg         s0_valid_q;
   reg  [ 2:0] s0_kind_q;
+  localparam FW = (FUNCS > 1) ? $clog2(FUNCS) : 1;
+
   reg  [ 6:0] s0_fn_q;
   reg         s0_rtag_q;
   reg  [15:0] s0_seq_q;
@@ -192,28 +194,28 @@ module icn_frer_pipe #(
   icn_ram_1r1w #(
       .DEPTH (FUNCS),
       .WIDTH (CW),
-      .ADDR_W(7)
+      .ADDR_W(FW)
   ) u_cfg_ram (
       .clk    (clk),
       .wr_en  (cfg_wr_en),
-      .wr_addr(s2_fn_q),
+      .wr_addr(s2_fn_q[FW-1:0]),
       .wr_data(cfg_wr),
       .rd_en  (tbl_rd_en),
-      .rd_addr(s0_fn_q),
+      .rd_addr(s0_fn_q[FW-1:0]),
       .rd_data(cfg_rd)
   );
 
   icn_ram_1r1w #(
       .DEPTH (FUNCS),
       .WIDTH (SW),
-      .ADDR_W(7)
+      .ADDR_W(FW)
   ) u_state_ram (
       .clk    (clk),
       .wr_en  (st_wr_en),
-      .wr_addr(s2_fn_q),
+      .wr_addr(s2_fn_q[FW-1:0]),
       .wr_data(st_wr),
       .rd_en  (tbl_rd_en),
-      .rd_addr(s0_fn_q),
+      .rd_addr(s0_fn_q[FW-1:0]),
       .rd_data(st_rd)
   );
 
