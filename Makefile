@@ -13,8 +13,12 @@ MODELS_F  := rtl/sim_models.f
 UNITS     := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS := $(shell sed -e 's/#.*//' dv/tests/top_tests.txt 2>/dev/null)
 
+# Generated C++ at -O1 and its start-up code at -O0. The Verilator runtime is built at -O3,
+# because its assertion-control query, called for every assertion on every clock, only unrolls
+# there (see the run time of the top-level tests in the verification plan).
+OPT_LEVELS := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O3
 VFLAGS    := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-             --x-assign unique --x-initial unique -O2 -CFLAGS -O1
+             --x-assign unique --x-initial unique -O2 -MAKEFLAGS "$(OPT_LEVELS)"
 LINT_WAIVE := rtl/lint.vlt
 
 # C++ compiler cache in the build folder, used when ccache is installed. A mutant copy inherits
@@ -26,7 +30,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 VFLAGS    += --output-groups 0
 
-.PHONY: all lint elab test unit mutants reg-header model formal clean
+.PHONY: all lint elab test unit mutants reg-header model formal regress clean
 
 all: lint elab test
 
@@ -102,6 +106,19 @@ TESTS = $(addprefix top-,$(TOP_TESTS)) $(addprefix unit-,$(UNITS)) model-test re
 
 test: build-top
 	BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_tests.sh $(TESTS)
+
+# Longer runs outside CI, each listed in the test plan with the reason it left make test
+REGRESS = top-frer_replication_2 top-frer_replication_3 unit-frer-long
+
+regress: build-top
+	BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_tests.sh $(REGRESS)
+
+# The FRER unit test with 60 replication runs instead of 6, in a folder of its own so that its
+# coverage data stays out of make coverage
+unit-frer-long: build-unit-frer
+	mkdir -p $(BUILD)/unit/frer/long
+	cd $(BUILD)/unit/frer/long && ../tb_frer +verilator+rand+reset+2 +verilator+seed+1 +replication_runs=60 \
+	    > run.log 2>&1; rc=$$?; tail -5 run.log; grep -q '^TEST PASSED' run.log && [ $$rc -eq 0 ]
 
 clean:
 	rm -rf $(BUILD)

@@ -5,7 +5,7 @@ TOP_DIR   = $(BUILD)/top
 TOP_SRC   = $(shell find rtl dv/tb dv/sva dv/model -type f \( -name '*.v' -o -name '*.sv' -o -name '*.svh' \
                 -o -name '*.vh' -o -name '*.c' -o -name '*.h' -o -name '*.f' \))
 TOP_FLAGS = --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
-            --x-assign unique --x-initial unique -O2 -CFLAGS -O1
+            --x-assign unique --x-initial unique -O2 -MAKEFLAGS "$(OPT_LEVELS)" --output-groups 0
 TOP_TIMEOUT ?= 3600
 TOP_RUN   = +seed=1 +verilator+rand+reset+2 +verilator+seed+1
 
