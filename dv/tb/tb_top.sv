@@ -158,9 +158,8 @@ module tb_top;
       "gate_cases", "gate_spur":                              return 20000.0;
       "frer_replication_1", "frer_replication_2", "frer_replication_3": return 8000.0;
       "stream_id":                                            return 25000.0;
-      "frer_cases_1", "frer_cases_2", "qci_1", "qci_2":       return 8000.0;
+      "frer_cases_1", "frer_cases_2", "qci_1", "qci_2", "qci_3": return 8000.0;
       "frer_cases_3", "frer_cases_4":                         return 10000.0;
-      "qci_3":                                                return 15000.0;
       default:                                               return 15000.0;
     endcase
   endfunction

@@ -420,9 +420,10 @@
     frer_sequence(listener(3), ports, numbers);
     rd(frer_reg(FRER_STATE), state);
     if (state != 32'd102) fail($sformatf("reset case: FRER_STATE %08x after the rogue numbers, expected 102", state));
-    #3000000;
+    // The timer runs out at the second tick after the last frame, so at most 2 ms after it
+    #2100000;
     rd(frer_reg(FRER_STATE), state);
-    if (state != 32'h1FFFF) fail($sformatf("reset case: FRER_STATE %08x 3 ms on, expected TakeAny", state));
+    if (state != 32'h1FFFF) fail($sformatf("reset case: FRER_STATE %08x 2.1 ms on, expected TakeAny", state));
     ports = '{12, 13, 12};
     numbers = '{9000, 9001, 9001};
     frer_sequence(listener(3), ports, numbers);

@@ -206,7 +206,9 @@
                    passed, over, closed, ipv));
   endtask
 
-  // Meter 3 at 1 Mb/s committed and 0.5 Mb/s excess under 4 Mb/s of 100-byte frames for 8 ms
+  // Meter 3 at 4 Mb/s committed and 2 Mb/s excess under 16 Mb/s of 100-byte frames for 2 ms.
+  // This is the 8 ms run of unit-meter at 1 and 0.5 Mb/s, four times faster, so the same count
+  // of 10 + 3n/8 frames passes.
   task qci_case_meter_run();
     int frames = 0, want[6];
     logic [31:0] value;
@@ -216,20 +218,20 @@
     fdb_static(listener(22), 1, 15'h0004);
     qci_filter(5, 0, 1, 4, 0, 0, 0, 3);
     wr(qci_reg(QCI_METER_SELECT), 32'd3);
-    wr(qci_reg(QCI_METER_CIR), 32'd5243);
-    wr(qci_reg(QCI_METER_EIR), 32'd2621);
+    wr(qci_reg(QCI_METER_CIR), 32'd20972);
+    wr(qci_reg(QCI_METER_EIR), 32'd10486);
     wr(qci_reg(QCI_METER_CBS), 32'd500);
     wr(qci_reg(QCI_METER_EBS), 32'd500);
     wr(qci_reg(QCI_METER_CTRL), 32'd0);
     #5000;
-    for (realtime t = 0; t < 8.0e6; t += 200000.0) begin
+    for (realtime t = 0; t < 2.0e6; t += 50000.0) begin
       send(13, make_frame(listener(22), mac_of(13, 24), 100, 1, 4, 0, 16'h88B5, gen));
       frames++;
-      #200000;
+      #50000;
     end
     drain(2000.0, 200.0);
 
-    // 1.5 Mb/s of the offered 4 Mb/s pass after the first 1,000 bytes of burst
+    // 6 Mb/s of the offered 16 Mb/s pass after the first 1,000 bytes of burst
     want = '{frames, frames, 0, frames, 0, -1};
     qci_counts(5, want, "meter run");
     wr(qci_reg(QCI_FILTER_SELECT), 32'd5);
@@ -241,8 +243,8 @@
                      10 + (frames * 3) / 8));
   endtask
 
-  // The cases run as parts of their own seeds, so that each fits the CI time. The meter run
-  // needs its whole 8 ms and is a part of its own.
+  // The cases run as parts of their own seeds, so that each fits the CI time, and the meter
+  // run is a part of its own.
   localparam int QCI_PARTS = 3;
 
   task test_qci(int part);

@@ -484,6 +484,9 @@ module tb_frer;
       .frames(rtag_frames)
   );
 
+  // Replication runs of test_replication, more of them in make regress
+  int replication_runs = 6;
+
   `include "tests_frer.svh"
 
   initial begin
@@ -493,6 +496,7 @@ module tb_frer;
       tick_issue_cycle[f] = -100;
       last_frame_issue[f] = -100;
     end
+    void'($value$plusargs("replication_runs=%d", replication_runs));
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     while (!init_done) @(posedge clk);

@@ -494,6 +494,95 @@ task automatic test_timer_write();
   check_counts(fn);
 endtask
 
+function automatic int sign(int value);
+  return value > 0 ? 1 : value < 0 ? -1 : 0;
+endfunction
+
+// Replication over two paths whose skew walks to 30 both ways and to random targets, across
+// the wrap, with copies lost on both paths. The leading path sends one new number a slot while
+// the other pauses, and the lagging path catches up in bursts of 6 to 15 duplicates. Every
+// number must pass exactly once.
+task automatic test_replication(int runs, int count);
+  $display("replication runs, %0d of %0d numbers", runs, count);
+  for (int run = 0; run < runs; run++) begin
+    int fn = 60 + run;
+    int wrap_at = $urandom_range(12, 26);
+    int base = 65536 - wrap_at;
+    int target = run % 3 == 0 ? 30 : run % 3 == 1 ? -30 : ($urandom_range(0, 1) ? 30 : -30);
+    int first_lossy = $urandom_range(0, 1);
+    int skew = 0, skew_min = 0, skew_max = 0, extremes = 0, late = 0, highest = -1;
+    int pos[2] = '{0, 0};
+    int lost[2] = '{0, 0};
+    int lose[int];
+    int tags[int][$];
+    int duplicates = 0, losses = 0;
+
+    setup(fn, MODE_RCVY, 32, 2, 0);
+    wait_regs();
+    while ((pos[0] > pos[1] ? pos[0] : pos[1]) < count) begin
+      int next_skew, top, first;
+      int ends[2];
+      if (skew == target) begin
+        extremes++;
+        target = extremes == 1 ? -target : $urandom_range(0, 60) - 30;
+      end
+      if (skew != 0 && sign(target - skew) == -sign(skew)) begin
+        next_skew = skew - sign(skew) * $urandom_range(6, 15);
+        if (sign(next_skew) != sign(skew)) next_skew = 0;
+        if (sign(target - next_skew) != sign(target - skew)) next_skew = target;
+      end else begin
+        next_skew = skew + sign(target - skew);
+      end
+      top = (pos[0] > pos[1] ? pos[0] : pos[1]) + 1;
+      ends[0] = next_skew >= 0 ? top : top + next_skew;
+      ends[1] = next_skew >= 0 ? top - next_skew : top;
+
+      first = $urandom_range(0, 1);
+      for (int i = 0; i < 2; i++) begin
+        int p = i ^ first;
+        if (ends[p] > count) ends[p] = count;
+        for (int n = pos[p]; n < ends[p]; n++) begin
+          if (!lose.exists(n)) begin
+            int lossy = n < count / 2 ? first_lossy : 1 - first_lossy;
+            lose[n] = $urandom_range(0, 99) < 8 ? lossy : -1;
+          end
+          if (lose[n] == p) begin
+            lost[p]++;
+            continue;
+          end
+          if (n < wrap_at && highest >= wrap_at) late++;
+          if (n > highest) highest = n;
+          tags[n].push_back(add_frame(fn, 1, (base + n) & 'hFFFF, 1, $urandom_range(1, 4)));
+        end
+        if (ends[p] > pos[p]) pos[p] = ends[p];
+      end
+      skew = pos[0] - pos[1];
+      if (skew < skew_min) skew_min = skew;
+      if (skew > skew_max) skew_max = skew;
+      if (frame_q.size() > 20) while (frame_q.size() > 5) @(posedge clk);
+    end
+    for (int p = 0; p < 2; p++)
+      for (int n = pos[p]; n < count; n++)
+        if (lose[n] != p) tags[n].push_back(add_frame(fn, 1, (base + n) & 'hFFFF, 1, 1));
+    wait_quiet();
+
+    for (int n = 0; n < count; n++) begin
+      int k = tags.exists(n) ? passes(tags[n]) : 0;
+      if (k > 1) duplicates++;
+      if (k == 0) losses++;
+    end
+    $display("  run %0d: skew %0d to %0d, %0d and %0d copies lost, %0d copies behind the wrap, %0d duplicates, %0d losses",
+             run, skew_min, skew_max, lost[0], lost[1], late, duplicates, losses);
+    check(duplicates == 0 && losses == 0, $sformatf("run %0d: %0d numbers passed more than once, %0d never",
+                                                   run, duplicates, losses));
+    check(skew_min <= -30 && skew_max >= 30, $sformatf("run %0d did not reach a skew of 30 both ways", run));
+    check(lost[0] > 0 && lost[1] > 0 && late > 0, $sformatf("run %0d lost no copy on a path or had none late across the wrap", run));
+    check_counts(fn);
+    setup(fn, MODE_OFF, 1, 0, 0);
+    wait_regs();
+  end
+endtask
+
 task automatic run_tests();
   test_registers();
   test_wrap();
@@ -510,4 +599,5 @@ task automatic run_tests();
   test_timer_write();
   test_random();
   test_full_rate();
+  test_replication(replication_runs, 240);
 endtask

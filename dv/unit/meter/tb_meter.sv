@@ -231,6 +231,30 @@ module tb_meter;
           "committed rate is not 500 Mb/s");
   endtask
 
+  // Meter 44 at 1 Mb/s committed and 0.5 Mb/s excess, both buckets 500 bytes, under 4 Mb/s of
+  // 100-byte frames for 8 ms. Past the 1,000 bytes of burst, 1.5 Mb/s passes, so 10 + 3n/8 of
+  // n frames, within two.
+  task automatic test_long_run();
+    int frames = 0, passed = 0, expected;
+    int start_cycle;
+    $display("meter run for 8 ms");
+    $fflush();
+    set_meter(44, 5243, 500, 2621, 500, 0, 0, 0, 0);
+    start_cycle = cycle;
+    for (int i = 0; i < 40; i++) begin
+      while (cycle < start_cycle + i * 80000) @(posedge clk);
+      send(1, 44, 0, 0, 100);
+      drain();
+      frames++;
+      if (!last_result.drop) passed++;
+    end
+    expected = 10 + frames * 3 / 8;
+    $display("  %0d frames, %0d passed, formula %0d", frames, passed, expected);
+    check(passed >= expected - 2 && passed <= expected + 2,
+          $sformatf("meter run: %0d of %0d frames passed, expected %0d within two", passed, frames,
+                    expected));
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", rng_state)) $display("seed %0d", rng_state);
     for (int p = 0; p < 15; p++) cfg_pcp_map[24*p+:24] = 24'hFAC688;
@@ -241,11 +265,12 @@ module tb_meter;
     test_race();
     test_random(60000);
     test_rates();
+    test_long_run();
     finish();
   end
 
   initial begin
-    #60ms;
+    #80ms;
     $display("TEST FAILED: watchdog");
     $fflush();
     $finish;
