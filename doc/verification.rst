@@ -208,7 +208,10 @@ Test                 What it checks
                      with out-of-order duplicates, the tick meeting a frame of its function at 16
                      offsets, a refused leading copy at the wrap, reset timeout, rogue numbers,
                      latent errors, timer registers written on a live function, full rate for
-                     3 ms, generation, R-TAG editing
+                     3 ms, generation, R-TAG editing, and six replication runs of 240 numbers
+                     over two paths at history length 32, whose skew walks to 30 both ways as in
+                     ``top-frer_replication_1``, across the wrap with copies lost on both paths,
+                     every number passing exactly once
 ``unit-fdb``         hash collisions, full buckets, static entries, concurrent learns of one
                      address, station moves, aging, every software command and commands racing
                      learns, lookups in order, full table dumps against a model
@@ -240,8 +243,10 @@ Test                 What it checks
 ``unit-meter``       meter registers and bucket fills, every color path, drop-on-yellow,
                      mark-all-frames-red, coupling, 3,000 frames of one meter meeting its
                      refreshes with token conservation checked apart from the model, 60,000
-                     random frames on 16 meters against a model of MEF 10.3, and the committed
-                     and excess rates against the formula of the specification
+                     random frames on 16 meters against a model of MEF 10.3, the committed
+                     and excess rates against the formula of the specification, and a meter at 1
+                     and 0.5 Mb/s under 4 Mb/s of 100-byte frames for 8 ms, whose passed frames
+                     must be within two of the burst plus 1.5 Mb/s
 ===================  =============================================================================
 
 Cover points
@@ -475,8 +480,8 @@ Test                         What it checks
                              half-way with at least one loss on each. The test prints ``frer_duplicates`` and
                              ``frer_losses``, which must both be 0, checks ``PASSED`` and ``DISCARDED``, and fails if
                              it missed the skew of 30 either way, the wrap with late copies or a loss on either trunk
-``top-frer_replication_2``   part 2, the same on its own seed with trunk 13 leading first
-``top-frer_replication_3``   part 3, the same on its own seed with the first leader drawn at random
+``top-frer_replication_2``   part 2, the same on its own seed with trunk 13 leading first, in ``make regress``
+``top-frer_replication_3``   part 3, the same on its own seed with the first leader drawn at random, in ``make regress``
 ``top-frer_cases_1``         a wrap with duplicates out of order and late numbers on both trunks, and a copy refused by a
                              full class queue on spur 1 while the other path's copy passes. The refusal is counted by a log
                              line when the ``ADMISSION`` drops of spur 1 rise by exactly one while that copy arrives
@@ -493,41 +498,40 @@ Test                         What it checks
                              their clears, with the filter counters and drop reasons read after them
 ``top-qci_2``                a three-entry gate list on PTP time with an octet limit and an IPV class met by frames at
                              planned phases
-``top-qci_3``                a meter at 1 and 0.5 Mb/s under 4 Mb/s of 100-byte frames for 8 ms, whose passed frames must
-                             be within two of the burst plus 1.5 Mb/s
+``top-qci_3``                a meter at 4 and 2 Mb/s under 16 Mb/s of 100-byte frames for 2 ms, whose passed frames must
+                             be within two of the burst plus 6 Mb/s (the run of ``unit-meter`` four times faster)
 ===========================  ==========================================================================================
 
-The replication target runs as three tests. As one run of 240 numbers at one number per 72 us
-it took 17 ms of simulated time, about 48 minutes of wall time, and ran into the 45-minute limit.
-Each part covers the whole target on its own, and the parts can run side by side. The slot
-cannot be shortened further, because the spur needs 67.2 us for each 64-byte frame, and reaching
-a skew of 30 both ways takes at least 60 new numbers. A part ends at about 4.9 ms of simulated
-time, which is about 13.5 minutes at 6 us per second. On a machine shared with other
-simulations, the three parts took 22.5, 22.9 and 18.0 minutes of wall time, all passing with
-``frer_duplicates`` and ``frer_losses`` at 0. ``top-stream_id`` was not rerun on this build. On
-the design of that time ``top-frer_cases`` and ``top-qci`` (seed 1) passed with their egress
-checks (46 and 34 copies). Each simulated 10 ms and took about 61 minutes of wall time, 31 minutes
-of it on the CPU, side by side on the shared machine. Coverage adds about a quarter to that, so the
-wall-clock limit of a top-level test is 60 minutes.
+``top-frer_replication_1`` measures the replication target in ``make test``. A part covers the
+whole target on its own, because it takes the skew to 30 both ways, passes number 0 with late
+copies and loses copies on both trunks. The slot cannot be shortened, because the spur needs
+67.2 us for each 64-byte frame, and reaching a skew of 30 both ways takes at least 60 new
+numbers, so a part ends at about 4.9 ms of simulated time. Parts 2 and 3 repeat the target on
+their own seeds in ``make regress``, and ``unit-frer`` checks the same walk of the skew over six
+runs of 240 numbers against its own model.
 
-Both tests now run as parts on their own seeds, and every part holds whole cases with their
-stimulus, their checks and the model's checks at its end. The reset timeout case and the latent
-error case need 3.3 and 4.3 ms of simulated time, and the meter run needs its whole 8 ms, so
-each of them is a part of its own. The wall times below were measured on seed 1 with ``time
-make top-NAME``, three tests at a time on the shared machine (load average 6 to 17), after one
-build of ``tb_top``. The tests with new cover lines ran on the same build. ``top-blocking`` and
-``top-preempt_corners`` ran before a fix that moved the frame's end in their last-nibble line by
-four bytes, and were not rerun after it. The widths of the bounds do not depend on that fix.
+The FRER and Qci cases run as parts on their own seeds, and every part holds whole cases with
+their stimulus, their checks and the model's checks at its end. The reset timeout case and the
+latent error case need about 2.4 and 4.3 ms of simulated time, so each of them is a part of its
+own. The reset case reads ``FRER_STATE`` 2.1 ms after its last frame, because a timer of 2 ms
+runs out at the second tick after the frame that loaded it. The meter run of ``top-qci_3`` is the
+8 ms run of ``unit-meter`` made four times faster (4 and 2 Mb/s under 16 Mb/s for 2 ms), so the
+same count of frames passes and every frame is still scored by the reference model.
+
+The wall times below were measured on seed 1 with ``time make top-NAME``, three tests at a time
+on the shared machine (load average 6 to 17), after one build of ``tb_top``, before the meter run
+and the reset case were shortened. The tests with new cover lines ran on the same build.
+``top-blocking`` and ``top-preempt_corners`` ran before a fix that moved the frame's end in their
+last-nibble line by four bytes, and were not rerun after it. The widths of the bounds do not
+depend on that fix.
 
 =========================  ==========  =========  ======  ====================================
 Test                       Simulated   Wall time  Result  Cover line printed
 =========================  ==========  =========  ======  ====================================
 ``top-qci_1``              0.70 ms     3.2 min    passed
 ``top-qci_2``              1.80 ms     10.1 min   passed
-``top-qci_3``              8.04 ms     36.4 min   passed
 ``top-frer_cases_1``       1.85 ms     11.5 min   passed  copy refused at admission
 ``top-frer_cases_2``       0.80 ms     4.2 min    passed
-``top-frer_cases_3``       3.32 ms     11.2 min   passed
 ``top-frer_cases_4``       4.34 ms     13.9 min   passed
 ``top-congestion``         2.10 ms     9.4 min    passed  class 7 frame in the gap
 ``top-blocking``           4.77 ms     24.7 min   passed  none (request delay bounds 605 ns wide)
@@ -535,69 +539,131 @@ Test                       Simulated   Wall time  Result  Cover line printed
 ``top-preempt_resets``     1.74 ms     9.8 min    passed  receive reset after the end (ports 2 and 12)
 =========================  ==========  =========  ======  ====================================
 
-The meter part is the longest top-level test. It runs at about 5 us per second on a lightly
-loaded machine, which is about 27 minutes for its 8 ms, so it alone still takes most of the CI
-aim of 30 minutes.
-
 The testbench cannot provoke ``TX_UNDERRUN`` from the pins, and it sends no oversize frame on a
 spur because one takes 1.2 ms. The full-size top simulates a few thousand core cycles per
 second, so the top-level tests cover milliseconds of traffic, not seconds.
 
+Runs outside CI
+~~~~~~~~~~~~~~~
+
+``make regress`` runs the longer forms of tests whose target ``make test`` already measures at
+its fixed seed. It is not part of ``.ci/run``. Every test that left ``make test`` or was
+shortened is listed here.
+
+==============================  ==============================  ==================================================
+Run                             Where it is now                 Reason
+==============================  ==============================  ==================================================
+``top-frer_replication_2``      ``make regress``                the replication target is measured whole by part 1,
+                                                                and parts 2 and 3 cost 4.9 ms of the full-size top
+                                                                each
+``top-frer_replication_3``      ``make regress``                the same
+statistics of the skew walk     ``unit-frer`` (six runs),       the vector recovery algorithm does not depend on
+                                ``make regress``                the trunks, so its own model checks many more runs
+                                (``unit-frer-long``, 60 runs)   than the top level can afford
+meter run of 8 ms at 1 and      ``unit-meter``                  the meter's colors do not depend on the switch
+0.5 Mb/s (was ``top-qci_3``)                                    around it, and ``top-qci_3`` keeps the same run
+                                                                four times faster
+reset case wait of 3 ms         ``top-frer_cases_3``, 2.1 ms    the timer of 2 ms runs out within 2 ms of the last
+                                                                frame, and ``unit-frer`` tests the timer itself
+==============================  ==============================  ==================================================
+
 Run time
 ~~~~~~~~
 
-``tb_top`` is built once per build folder, and ``make test`` then runs eight tests side by side,
+``tb_top`` is built once per build folder, and ``make test`` then runs ``JOBS`` tests side by side,
 the top-level tests first and the longest of them first, each with a wall-clock limit of 60
-minutes. A profile of ``top-smoke`` (perf at 499 Hz over 40 s of the run) shows where the time
-goes:
+minutes. The full-size top is flattened into one model of 124 MB of C++ in 154 files. Of the
+code that runs after start-up, 46 MB is the RTL and its checkers and 33.5 MB is the PHY models,
+because every one of the 14 instances carries its own inlined copy of the reference model calls.
+The start-up code (26 MB) is compiled at -O0, which saves about a minute of CPU time on the two
+largest of those files alone (32.2 s at -O1, 17.3 s at -O0).
+
+Verilator evaluates the model once for every instant at which any clock has an edge. The core
+clock has two edges per cycle, and the line clocks, which run at random phase and up to 100 ppm
+off, add 2.5 steps per core cycle on the two trunks (four clocks of 8 ns) and 0.3 on the twelve
+spurs. Over 40 us of ``top-smoke`` under callgrind the model took 77,257 steps in 16,000 core
+cycles, which is 4.83 steps per cycle, and each step ran the active region 3.8 times. An edge of a
+line clock re-evaluates little of the design. The table gives the statements that each kind of
+step runs, from the generated code.
+
+=========================================  ==========================================================
+Step                                       Statements run
+=========================================  ==========================================================
+core clock rising edge                     about 125,000 in the active and NBA regions, nearly all of
+                                           the RTL and of the bound checkers
+line receive clock rising edge             157 (the write side of the receive FIFO)
+line transmit clock rising edge            about 2,850, almost all in the PHY model's capture, whose
+                                           inlined locals are set up on every edge
+falling edge of a line clock               only the PHY model's driver
+every step                                 7,000 copies of sampled values for the checkers, the
+                                           trigger computation and the test of 1,027 trigger groups
+=========================================  ==========================================================
+
+``--stats`` and the build log show no ``UNOPTFLAT`` warning, so no combinational loop is evaluated
+as one block. A perf profile of ``top-smoke`` (cpu-clock at 499 Hz over the whole run, 45,259
+samples) shows where the time goes:
 
 =====================================================  =============
 Code                                                   Share of time
 =====================================================  =============
-Active region (RTL and bound checkers)                 44 %
-Non-blocking region (RTL and bound checkers)           23 %
-Other model code (triggers, combinational settling)    13 %
-Sampled values of the checkers, copied every step      7 %
-Assertion-control queries in the Verilator runtime     6 %
-Memory allocation                                      4 %
+Active region, core clock (RTL and bound checkers)     43 %
+NBA region, core clock (RTL and bound checkers)        22 %
+Assertion-control queries in the Verilator runtime     14 %
+Dispatch of the active region, every step              5 %
+Sampled values of the checkers, every step             5 %
+Memory allocation                                      3 %
 Timing scheduler (clock and PHY processes)             2 %
+Trigger computation and NBA dispatch                   3 %
 =====================================================  =============
 
-The clock generators and PHY models with their delays and event waits cost little, so they
-were left as they are. Each concurrent assertion asks the runtime whether it is enabled through
-an out-of-line call, which only link-time optimisation could inline. That build has not been
-measured. The random values of ``--x-assign unique`` and ``--x-initial unique`` are drawn almost
-only at start-up (18 calls in the fast-path code, none seen in the profile), so both stay. A
-multithreaded model (``--threads``) was not tried, because eight tests already run side by side
-and only the longest one could gain.
+Every concurrent assertion asks the runtime whether it is enabled, killed, or passes or fails
+reporting, about 2,370 calls per core cycle. Each call builds its mask in a loop over the eight
+assertion types, which gcc unrolls only at -O3, so the runtime library is now built at -O3. That
+took ``top-smoke`` from 91.0 to 80.0 s of CPU time. Compiling the three generated files that hold
+the per-step code (the active-region dispatch, the sampling and the triggers, 4 MB) at -O2 as
+well did not pay, so the generated code stays at -O1. A multithreaded model (``--threads``) was not
+built, because it spends more CPU time for less wall time, and the CI machine with two cores is
+bound by CPU time. The checkers' share, their statements in the core-clock regions together with
+the sampling and the assertion-control queries, is roughly a third of the run time.
 
-The figures below were measured on the shared machine, with the load average given, because an
-idle machine was not available. CPU time is the better measure there, since the wall time
-depends mostly on the load. ``top-traffic`` was cut at 1 ms by ``+limit_us=1000``, so it ends on
-its watchdog.
+The figures below were measured on the shared machine with the load average given. CPU time is
+the better measure there. ``top-smoke`` simulates 665 us (266,000 core cycles). The builds used
+two compile jobs with the flags of the row, and every build had its generated files ungrouped.
 
-=====================================  =========  ==========  ==========  ========  ============
-Test                                   C++ build  Simulated   Wall time   CPU time  Load average
-=====================================  =========  ==========  ==========  ========  ============
-``top-smoke``                          -O1        665 us      336 s       137 s     23 to 25
-``top-smoke``                          -O1        665 us      144 s       117 s     10
-``top-smoke``                          -O1        665 us      104 s       104 s     4 to 5
-``top-traffic``, first 1 ms            -O1        1,000 us    1,121 s     284 s     22
-=====================================  =========  ==========  ==========  ========  ============
+==============================================================  ========  =========  ===========  ============
+Run                                                             CPU time  Wall time  Core cycles  Load average
+                                                                                     per CPU s
+==============================================================  ========  =========  ===========  ============
+build of ``tb_top``, runtime at -O1, start-up code at -O0       1,445 s   25.7 min                10 to 16
+runtime library rebuilt at -O3                                  10 s      11 s                    10
+``top-smoke``, runtime at -O1                                   91.0 s    150 s      2,920        11 to 13
+``top-smoke``, runtime at -O2                                   92.3 s    93 s       2,880        9 to 11
+``top-smoke``, runtime at -O3                                   80.0 s    81 s       3,320        10 to 11
+``top-smoke``, runtime at -O3, the three per-step files at -O2  84.9 s    89 s       3,130        10 to 14
+``top-qci_3`` (2.19 ms), runtime at -O3                         324 s     748 s      2,700        13 to 15
+build of ``unit-meter`` (one job)                               60 s      81 s                    11
+``unit-meter`` with the 8 ms run (10 ms simulated)              70 s      131 s                   11
+build of ``unit-frer`` (one job)                                37 s      71 s                    11
+``unit-frer`` with six replication runs                         2.4 s     4.3 s                   11
+==============================================================  ========  =========  ===========  ============
 
-That is 1,940 to 2,550 core cycles per CPU second for ``top-smoke``, rising as the load falls,
-and 1,410 for the traffic slice.
+Moving the replication parts 2 and 3 to ``make regress`` removes 9.8 ms of simulated time from
+``make test``, and the shorter meter run and reset case remove 5.8 and 0.9 ms more. At the speed of
+the -O3 runtime that is about 33 minutes of CPU time. The whole test phase was not measured again,
+because the machine stayed at a load average of 10 to 16.
 
-The model's C++ stays at -O1. At -O2 the generated code compiles far more slowly: in a build of
-``tb_top`` with two jobs, the two fast-path files took 47 minutes and more than 67 minutes of CPU
-time (the build was stopped there), while the four fast-path files of the -O1 build took 13.6,
-7.2, 3.8 and 3.9 minutes of wall time, which bounds their CPU time. The run time of ``tb_top`` at
--O2 was therefore not measured. On ``unit-cdc_fifo`` the -O2 model ran in 12.8 s of CPU time
-against 14.3 s at -O1, in two pairs of runs side by side. A gain of that size on the top-level
-tests does not pay for the longer build, which comes before every test in CI. The slowest -O1
-file holds the largest functions of the model (the sampling of the checkers' values among
-them). Splitting them with ``--output-split-cfuncs`` could shorten the build of ``tb_top``, but
-it has not been tried.
+Three changes outside the testbench files of this section would pay, with their measured basis:
+
+* The falling edges of the line clocks drive only the PHY models, because the RTL uses their rising
+  edges alone. Moving each falling edge to the nearest edge of the core clock (at most 0.625 ns off,
+  which leaves the rising edges asynchronous with their ppm) would remove about 1.4 of the 4.83
+  steps per core cycle. A step without logic costs about 27,000 instructions (sampling, triggers,
+  dispatch), so this saves about 5 % of the run time.
+* The reference model calls of the PHY models (``dispatch`` and ``submit`` of the model package)
+  are inlined into every PHY instance. Marking them ``no_inline_task`` or moving them into a class
+  would remove most of the 33.5 MB of testbench C++, about a quarter of the build.
+* The checkers cost about a third of the run time. Fewer sampled values (7,000 copies per step)
+  and fewer concurrent assertions per clock would pay most.
 
 Model checking
 --------------
@@ -997,7 +1063,11 @@ Failing or not yet run tests
 The last run of ``.ci/run`` from a clean clone (seed 1) passed every unit and top-level test
 (75 in all), ``make coverage``, ``make formal`` and ``make mutants``. No test is listed as failing
 in ``dv/tests/known_issues.txt``, which lists only the two coverage misses of the next sections.
-The documents were edited after that run, but no test input.
+The documents were edited after that run, but no test input. Since then
+``top-frer_replication_2`` and ``top-frer_replication_3`` have moved to ``make regress``, and
+``top-qci_3``, ``top-frer_cases_3``, ``unit-meter`` and ``unit-frer`` have changed. Of those,
+``top-qci_3`` (with its egress check), ``unit-meter`` and ``unit-frer`` were rerun and passed. The
+other tests, ``make coverage`` and ``make mutants`` were not rerun after these changes.
 
 ``top-reset_tx_release`` failed in the run before, and the failure was the reference model's. A
 copy on trunk 12 made the model decide a 64-byte frame for trunk 13 shortly after its end, before
@@ -1186,12 +1256,14 @@ Coverage and CI
   testbench can place it only through the bounds of the request delay, and those were 605 ns
   wide in ``top-blocking`` and 800 ns in ``top-preempt_corners``, against a nibble of 400 ns.
   Both tests aim the request at the middle of that nibble.
-* The CI run misses its aim of about 30 minutes. From a clean clone on an otherwise idle machine
-  with 8 cores, ``.ci/run`` took 75 minutes: lint, elaboration and the build of ``tb_top`` 11,
-  the tests 58 (eight at a time), coverage under one, and formal and mutants 8. The longest test,
-  the 8 ms meter part ``top-qci_3``, took 32 minutes, so the test phase is now set by the total
-  simulation time rather than by one test: the tests used 474 minutes of CPU time in all. The
-  full-size top simulates at about 4 to 5 us per second of wall time (1,600 to 2,000 core cycles
-  a second), and the profile under "Run time" found no single cause.
+* The CI run misses its aim of about 30 minutes on 8 cores and the budget of about 200 minutes of
+  CPU time for a machine with two cores. From a clean clone on an otherwise idle machine with 8
+  cores, ``.ci/run`` took 75 minutes before the changes under "Run time": lint, elaboration and the
+  build of ``tb_top`` 11, the tests 58 (eight at a time), coverage under one, and formal and
+  mutants 8. The tests used 474 minutes of CPU time. The runtime at -O3 (12 % off every top-level
+  test) and the 16.5 ms of simulated time that moved or went take an estimated 80 of those
+  minutes off, which leaves the tests near 390 minutes. ``.ci/run`` was not measured again,
+  because the shared machine stayed at a load average of 10 to 16. The checkers' third of the run
+  time and the per-step costs listed under "Run time" are what remains to be won.
 * ``unit-bqm`` waits for the first init walk after power-up without a bound of its own, unlike the
   walk after a later reset, so a walk that never ends (M25) is caught only by the 20 ms watchdog.
