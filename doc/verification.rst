@@ -516,7 +516,10 @@ latent error case need about 2.4 and 4.3 ms of simulated time, so each of them i
 own. The reset case reads ``FRER_STATE`` 2.1 ms after its last frame, because a timer of 2 ms
 runs out at the second tick after the frame that loaded it. The meter run of ``top-qci_3`` is the
 8 ms run of ``unit-meter`` made four times faster (4 and 2 Mb/s under 16 Mb/s for 2 ms), so the
-same count of frames passes and every frame is still scored by the reference model.
+same count of frames passes and every frame is still scored by the reference model. On seed 1
+both runs pass 23 of the 40 frames, which is two below the formula's 25 and so at the edge of
+its tolerance, because the formula ignores the refill that a full bucket loses in the first
+frames. The model, which both testbenches check every frame against, has the exact count.
 
 The wall times below were measured on seed 1 with ``time make top-NAME``, three tests at a time
 on the shared machine (load average 6 to 17), after one build of ``tb_top``, before the meter run
