@@ -113,11 +113,11 @@ REGRESS = top-frer_replication_2 top-frer_replication_3 unit-frer-long
 regress: build-top
 	BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_tests.sh $(REGRESS)
 
-# The FRER unit test with 60 replication runs instead of 6, in a folder of its own so that its
+# The FRER unit test with 600 replication runs instead of 60, in a folder of its own so that its
 # coverage data stays out of make coverage
 unit-frer-long: build-unit-frer
 	mkdir -p $(BUILD)/unit/frer/long
-	cd $(BUILD)/unit/frer/long && ../tb_frer +verilator+rand+reset+2 +verilator+seed+1 +replication_runs=60 \
+	cd $(BUILD)/unit/frer/long && ../tb_frer +verilator+rand+reset+2 +verilator+seed+1 +replication_runs=600 \
 	    > run.log 2>&1; rc=$$?; tail -5 run.log; grep -q '^TEST PASSED' run.log && [ $$rc -eq 0 ]
 
 clean:

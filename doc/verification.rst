@@ -208,7 +208,7 @@ Test                 What it checks
                      with out-of-order duplicates, the tick meeting a frame of its function at 16
                      offsets, a refused leading copy at the wrap, reset timeout, rogue numbers,
                      latent errors, timer registers written on a live function, full rate for
-                     3 ms, generation, R-TAG editing, and six replication runs of 240 numbers
+                     3 ms, generation, R-TAG editing, and 60 replication runs of 240 numbers
                      over two paths at history length 32, whose skew walks to 30 both ways as in
                      ``top-frer_replication_1``, across the wrap with copies lost on both paths,
                      every number passing exactly once
@@ -507,7 +507,7 @@ whole target on its own, because it takes the skew to 30 both ways, passes numbe
 copies and loses copies on both trunks. The slot cannot be shortened, because the spur needs
 67.2 us for each 64-byte frame, and reaching a skew of 30 both ways takes at least 60 new
 numbers, so a part ends at about 4.9 ms of simulated time. Parts 2 and 3 repeat the target on
-their own seeds in ``make regress``, and ``unit-frer`` checks the same walk of the skew over six
+their own seeds in ``make regress``, and ``unit-frer`` checks the same walk of the skew over 60
 runs of 240 numbers against its own model.
 
 The FRER and Qci cases run as parts on their own seeds, and every part holds whole cases with
@@ -560,9 +560,9 @@ Run                             Where it is now                 Reason
                                                                 and parts 2 and 3 cost 4.9 ms of the full-size top
                                                                 each
 ``top-frer_replication_3``      ``make regress``                the same
-statistics of the skew walk     ``unit-frer`` (six runs),       the vector recovery algorithm does not depend on
+statistics of the skew walk     ``unit-frer`` (60 runs),        the vector recovery algorithm does not depend on
                                 ``make regress``                the trunks, so its own model checks many more runs
-                                (``unit-frer-long``, 60 runs)   than the top level can afford
+                                (``unit-frer-long``, 600 runs)  than the top level can afford
 meter run of 8 ms at 1 and      ``unit-meter``                  the meter's colors do not depend on the switch
 0.5 Mb/s (was ``top-qci_3``)                                    around it, and ``top-qci_3`` keeps the same run
                                                                 four times faster
@@ -647,7 +647,7 @@ runtime library rebuilt at -O3                                  10 s      11 s  
 build of ``unit-meter`` (one job)                               60 s      81 s                    11
 ``unit-meter`` with the 8 ms run (10 ms simulated)              70 s      131 s                   11
 build of ``unit-frer`` (one job)                                37 s      71 s                    11
-``unit-frer`` with six replication runs                         2.4 s     4.3 s                   11
+``unit-frer`` with 60 replication runs                          2.2 s     2.4 s                   11
 ==============================================================  ========  =========  ===========  ============
 
 Moving the replication parts 2 and 3 to ``make regress`` removes 9.8 ms of simulated time from

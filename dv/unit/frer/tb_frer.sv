@@ -485,7 +485,7 @@ module tb_frer;
   );
 
   // Replication runs of test_replication, more of them in make regress
-  int replication_runs = 6;
+  int replication_runs = 60;
 
   `include "tests_frer.svh"
 
@@ -529,7 +529,7 @@ module tb_frer;
   end
 
   always @(posedge clk) begin
-    if (cycle > 3000000) begin
+    if (cycle > 3000000 + replication_runs * 5000) begin
       $display("TEST FAILED: watchdog");
       $fatal(1);
     end

@@ -505,7 +505,7 @@ endfunction
 task automatic test_replication(int runs, int count);
   $display("replication runs, %0d of %0d numbers", runs, count);
   for (int run = 0; run < runs; run++) begin
-    int fn = 60 + run;
+    int fn = 60 + run % 60;
     int wrap_at = $urandom_range(12, 26);
     int base = 65536 - wrap_at;
     int target = run % 3 == 0 ? 30 : run % 3 == 1 ? -30 : ($urandom_range(0, 1) ? 30 : -30);
