@@ -639,11 +639,13 @@ Run                                                             CPU time  Wall t
 ==============================================================  ========  =========  ===========  ============
 build of ``tb_top``, runtime at -O1, start-up code at -O0       1,445 s   25.7 min                10 to 16
 runtime library rebuilt at -O3                                  10 s      11 s                    10
+``make build-top JOBS=2`` as committed, empty ccache             1,421 s   16.9 min                11 to 13
 ``top-smoke``, runtime at -O1                                   91.0 s    150 s      2,920        11 to 13
 ``top-smoke``, runtime at -O2                                   92.3 s    93 s       2,880        9 to 11
 ``top-smoke``, runtime at -O3                                   80.0 s    81 s       3,320        10 to 11
 ``top-smoke``, runtime at -O3, the three per-step files at -O2  84.9 s    89 s       3,130        10 to 14
 ``top-qci_3`` (2.19 ms), runtime at -O3                         324 s     748 s      2,700        13 to 15
+``make top-frer_cases_3`` (2.42 ms), as committed               318 s     328 s      3,040        10 to 11
 build of ``unit-meter`` (one job)                               60 s      81 s                    11
 ``unit-meter`` with the 8 ms run (10 ms simulated)              70 s      131 s                   11
 build of ``unit-frer`` (one job)                                37 s      71 s                    11
@@ -653,7 +655,8 @@ build of ``unit-frer`` (one job)                                37 s      71 s  
 Moving the replication parts 2 and 3 to ``make regress`` removes 9.8 ms of simulated time from
 ``make test``, and the shorter meter run and reset case remove 5.8 and 0.9 ms more. At the speed of
 the -O3 runtime that is about 33 minutes of CPU time. The whole test phase was not measured again,
-because the machine stayed at a load average of 10 to 16.
+because the machine stayed at a load average of 10 to 16 and a run at two jobs would not have
+ended in the time available.
 
 Three changes outside the testbench files of this section would pay, with their measured basis:
 
@@ -1068,8 +1071,8 @@ The last run of ``.ci/run`` from a clean clone (seed 1) passed every unit and to
 in ``dv/tests/known_issues.txt``, which lists only the two coverage misses of the next sections.
 The documents were edited after that run, but no test input. Since then
 ``top-frer_replication_2`` and ``top-frer_replication_3`` have moved to ``make regress``, and
-``top-qci_3``, ``top-frer_cases_3``, ``unit-meter`` and ``unit-frer`` have changed. Of those,
-``top-qci_3`` (with its egress check), ``unit-meter`` and ``unit-frer`` were rerun and passed. The
+``top-qci_3``, ``top-frer_cases_3``, ``unit-meter`` and ``unit-frer`` have changed. All four
+were rerun and passed, ``top-qci_3`` and ``top-frer_cases_3`` with their egress checks. The
 other tests, ``make coverage`` and ``make mutants`` were not rerun after these changes.
 
 ``top-reset_tx_release`` failed in the run before, and the failure was the reference model's. A
