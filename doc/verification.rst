@@ -622,7 +622,8 @@ Trigger computation and NBA dispatch                   3 %
 Every concurrent assertion asks the runtime whether it is enabled, killed, or passes or fails
 reporting, about 2,370 calls per core cycle. Each call builds its mask in a loop over the eight
 assertion types, which gcc unrolls only at -O3, so the runtime library is now built at -O3. That
-took ``top-smoke`` from 91.0 to 80.0 s of CPU time. Compiling the three generated files that hold
+took ``top-smoke`` from 91.0 to 80.0 s of CPU time in runs one after the other, and from 102.7 to
+93.3 s in two runs side by side, so the gain is 9 to 12 %. Compiling the three generated files that hold
 the per-step code (the active-region dispatch, the sampling and the triggers, 4 MB) at -O2 as
 well did not pay, so the generated code stays at -O1. A multithreaded model (``--threads``) was not
 built, because it spends more CPU time for less wall time, and the CI machine with two cores is
@@ -639,11 +640,13 @@ Run                                                             CPU time  Wall t
 ==============================================================  ========  =========  ===========  ============
 build of ``tb_top``, runtime at -O1, start-up code at -O0       1,445 s   25.7 min                10 to 16
 runtime library rebuilt at -O3                                  10 s      11 s                    10
-``make build-top JOBS=2`` as committed, empty ccache             1,421 s   16.9 min                11 to 13
+``make build-top JOBS=2`` as committed, empty ccache            1,421 s   16.9 min                11 to 13
 ``top-smoke``, runtime at -O1                                   91.0 s    150 s      2,920        11 to 13
 ``top-smoke``, runtime at -O2                                   92.3 s    93 s       2,880        9 to 11
 ``top-smoke``, runtime at -O3                                   80.0 s    81 s       3,320        10 to 11
 ``top-smoke``, runtime at -O3, the three per-step files at -O2  84.9 s    89 s       3,130        10 to 14
+``top-smoke``, runtime at -O1, side by side with the next row   102.7 s   105 s      2,590        9 to 10
+``top-smoke`` on ``make build-top`` as committed                93.3 s    95 s       2,850        9 to 10
 ``top-qci_3`` (2.19 ms), runtime at -O3                         324 s     748 s      2,700        13 to 15
 ``make top-frer_cases_3`` (2.42 ms), as committed               318 s     328 s      3,040        10 to 11
 build of ``unit-meter`` (one job)                               60 s      81 s                    11
@@ -1266,9 +1269,9 @@ Coverage and CI
   CPU time for a machine with two cores. From a clean clone on an otherwise idle machine with 8
   cores, ``.ci/run`` took 75 minutes before the changes under "Run time": lint, elaboration and the
   build of ``tb_top`` 11, the tests 58 (eight at a time), coverage under one, and formal and
-  mutants 8. The tests used 474 minutes of CPU time. The runtime at -O3 (12 % off every top-level
-  test) and the 16.5 ms of simulated time that moved or went take an estimated 80 of those
-  minutes off, which leaves the tests near 390 minutes. ``.ci/run`` was not measured again,
+  mutants 8. The tests used 474 minutes of CPU time. The runtime at -O3 (9 to 12 % off every
+  top-level test) and the 16.5 ms of simulated time that moved or went take an estimated 75 of
+  those minutes off, which leaves the tests near 400 minutes. ``.ci/run`` was not measured again,
   because the shared machine stayed at a load average of 10 to 16. The checkers' third of the run
   time and the per-step costs listed under "Run time" are what remains to be won.
 * ``unit-bqm`` waits for the first init walk after power-up without a bound of its own, unlike the

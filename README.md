@@ -73,7 +73,7 @@ found by reading that no test drives yet, are listed in `doc/verification.rst`.
 | RTL lines hit, unit testbenches and, for the one file only `tb_top` builds with points, the top-level tests | 90 % | 99.1 % (5,837 of 5,890); 6 files, the top level among them, hold only instances and continuous assignments and have no line points | `make coverage` |
 | RTL branches taken, the same runs | 90 % | 98.0 % (2,769 of 2,825) | `make coverage` |
 | Cover points of the test plan hit, every unit and top-level test | all 49 | 48 of 49; the request on a frame's last nibble is not hit on seed 1 | `make coverage` |
-| CI run, `.ci/run` from a clean clone on 8 cores | about 30 minutes, and about 200 minutes of CPU time | 75 minutes before the run-time changes of the verification plan (11 for lint, elab and the `tb_top` build, 58 for the tests, 8 for formal and mutants), with 474 minutes of CPU time in the tests. Not measured after them, because the shared machine stayed at a load average of 10 to 16. The changes take an estimated 80 minutes of CPU time off the tests (`top-smoke` 12 % faster, 16.5 ms less simulated time), so the aim is still missed | `.ci/run` before the changes, `make top-smoke` and the runs listed in the verification plan after them |
+| CI run, `.ci/run` from a clean clone on 8 cores | about 30 minutes, and about 200 minutes of CPU time | 75 minutes before the run-time changes of the verification plan (11 for lint, elab and the `tb_top` build, 58 for the tests, 8 for formal and mutants), with 474 minutes of CPU time in the tests. Not measured after them, because the shared machine stayed at a load average of 10 to 16. The changes take an estimated 75 minutes of CPU time off the tests (`top-smoke` 9 to 12 % faster, 16.5 ms less simulated time), so the aim is still missed | `.ci/run` before the changes, `make top-smoke` and the runs listed in the verification plan after them |
 | Core clock, worst setup slack of each of 14 core units synthesized alone at the slow corner (ideal clock, no placement, 30 % of the cycle outside the unit's ports) | 400 MHz | met by every unit: worst +0.40 ns (`icn_fe`, port to port), worst register to register +1.22 ns (`icn_time`); see the synthesis README | `make synth-units` |
 | Core clock, worst setup slack at the slow corner after synthesis, before placement | 400 MHz | not measured on this design: two full-size runs were started and neither finished (the second ended in ABC mapping after more than two hours); best figure +1.35 ns on the design before preemption | `make synth` |
 | Standard cells after full-size synthesis | none stated | not measured, same runs | `make synth` |
