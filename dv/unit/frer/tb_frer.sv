@@ -484,6 +484,9 @@ module tb_frer;
       .frames(rtag_frames)
   );
 
+  // Replication runs of test_replication, more of them in make regress
+  int replication_runs = 60;
+
   `include "tests_frer.svh"
 
   initial begin
@@ -493,6 +496,7 @@ module tb_frer;
       tick_issue_cycle[f] = -100;
       last_frame_issue[f] = -100;
     end
+    void'($value$plusargs("replication_runs=%d", replication_runs));
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
     while (!init_done) @(posedge clk);
@@ -525,7 +529,7 @@ module tb_frer;
   end
 
   always @(posedge clk) begin
-    if (cycle > 3000000) begin
+    if (cycle > 3000000 + replication_runs * 5000) begin
       $display("TEST FAILED: watchdog");
       $fatal(1);
     end
