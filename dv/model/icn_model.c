@@ -8081,7 +8081,6 @@ int icn_model_rx_mpacket(int port, int smd, const unsigned char *data, int len, 
                            t_start_ps <= x->reset_at);
         if (frag < 0) {
             cnt_add(port, MIB_MM_SMD_ERROR, !maybe && !reason, 1);
-            cnt_add(port, MIB_MM_FRAG_RX, 0, 1);
             return -1;
         }
         if (!x->open) {
@@ -8089,7 +8088,7 @@ int icn_model_rx_mpacket(int port, int smd, const unsigned char *data, int len, 
                                                                            t_end_ps) != 1;
             if (!quiet) {
                 cnt_add(port, MIB_MM_SMD_ERROR, !maybe && !off_now && !reason, 1);
-                cnt_add(port, MIB_MM_FRAG_RX, 0, 1);
+                cnt_add(port, MIB_MM_FRAG_RX, !maybe && !off_now && !reason, 1);
             }
             return -1;
         }
@@ -8342,6 +8341,27 @@ int icn_model_counter(int port, int counter, long long dut_value)
             fail("counter %d of port %d: DUT %lld, model %lld..%lld", counter, port, v, r.lo, r.hi);
         return ICN_ERR;
     }
+    return ICN_OK;
+}
+
+int icn_model_counter_range(int port, int counter, long long *lo, long long *hi)
+{
+    range r;
+
+    resolve_due(2);
+    frer_finish();
+    *lo = *hi = 0;
+    if (port < 0 || port >= NPORT || counter < 0 || counter >= MIB_WORDS) {
+        fail("counter_range: bad call, port %d, counter %d", port, counter);
+        return ICN_ERR;
+    }
+    if (port < HOST && is_present(port))
+        mm_rx_settle_reset(port, 0);
+    if (congestion_word(counter))
+        return 1;
+    r = word_range(port, counter);
+    *lo = r.lo;
+    *hi = r.hi;
     return ICN_OK;
 }
 

@@ -211,6 +211,13 @@ int icn_model_ptp_sample(long long t_ps, long long sec, long long ns);
 int icn_model_counter(int port, int counter, long long dut_value);
 
 /*
+ * The range the model allows for one counter word now, as icn_model_counter would compare it.
+ * A test that keeps its traffic clear of timing ambiguities asks for lo == hi. ADMISSION,
+ * NO_DESC, PORT_DOWN, NO_BUFFER and TX_UNDERRUN are not predicted one by one and return 1.
+ */
+int icn_model_counter_range(int port, int counter, long long *lo, long long *hi);
+
+/*
  * Expected copies not yet seen on egress port 'port' (-1: all ports) that are still required,
  * not counting those already taken as dropped. A testbench waits for 0 or for a quiet line.
  */

@@ -80,6 +80,8 @@ package icn_model_pkg;
                                                    input longint ns);
   import "DPI-C" function int icn_model_counter(input int port, input int counter,
                                                 input longint dut_value);
+  import "DPI-C" function int icn_model_counter_range(input int port, input int counter,
+                                                      output longint lo, output longint hi);
   import "DPI-C" function int icn_model_pending(input int port);
   import "DPI-C" function int icn_model_peek_sv(input int port, inout byte unsigned frame_buf[]);
   import "DPI-C" function int icn_model_report(input string expect_path);

@@ -1475,7 +1475,7 @@ static void test_mm_frag_size_change(void)
 static void test_mm_reassembly(void)
 {
     unsigned char p[200], q[200], x[64], buf[300], v[64];
-    long long t;
+    long long t, lo, hi;
     int n, rule;
 
     n = verify_body(v);
@@ -1526,6 +1526,8 @@ static void test_mm_reassembly(void)
             rxm(0, SMD_C[1], buf, n, 0);
             CHECK(icn_model_counter(0, MM_SMD_ERROR, 1) == 0, "continuation with no frame open");
             CHECK(icn_model_counter(0, MM_SMD_ERROR, 0) != 0, "must be counted");
+            CHECK(icn_model_counter_range(0, MM_FRAG_RX, &lo, &hi) == 0 && lo == 1 && hi == 1,
+                  "refused continuation counted as received");
             break;
         case 4:
             n = frag(buf, -1, p, 100, 0);
@@ -1538,6 +1540,8 @@ static void test_mm_reassembly(void)
             CHECK(out(1, p, 200, t) == 0, "open frame survives two bad delimiters");
             CHECK(icn_model_counter(0, MM_SMD_ERROR, 2) == 0, "two refused mPackets");
             CHECK(icn_model_counter(0, MM_ASS_OK, 1) == 0, "then reassembled");
+            CHECK(icn_model_counter_range(0, MM_FRAG_RX, &lo, &hi) == 0 && lo == 1 && hi == 1,
+                  "bad fragment count byte not counted as received");
             break;
         case 5:
             n = frag(buf, -1, p, 100, 0);

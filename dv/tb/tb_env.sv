@@ -56,6 +56,7 @@ package tb_env_pkg;
     `include "tests_ts.svh"
     `include "tests_frer.svh"
     `include "tests_qci.svh"
+    `include "tests_flood.svh"
 
     task run();
       fork
@@ -109,6 +110,7 @@ package tb_env_pkg;
         "qci_1":            test_qci(1);
         "qci_2":            test_qci(2);
         "qci_3":            test_qci(3);
+        "mpacket_flood":    test_mpacket_flood();
         default: begin
           fail($sformatf("unknown test %s", test_name));
           verdict();
