@@ -495,6 +495,18 @@ Test                         What it checks
                              planned phases
 ``top-qci_3``                a meter at 1 and 0.5 Mb/s under 4 Mb/s of 100-byte frames for 8 ms, whose passed frames must
                              be within two of the burst plus 1.5 Mb/s
+``top-mpacket_flood``        both trunks flooded at once for 2.5 ms, back to back with the 12-byte gap, by short bursts
+                             in random runs of up to 200 of one kind: runts with an SFD, unknown delimiters, SMD-C with
+                             a bad fragment count byte, start fragments of 2 to 8 bytes or the minimum fragment left
+                             open, continuations with the right counts, with a wrong frame or fragment count and with
+                             no frame open, corrupted mCRCs, and valid frames with an SFD, in one SMD-S mPacket or in 2
+                             to 6 fragments. Ten storms of 2,000 bursts put the shortest bursts the receive path takes
+                             on both trunks together (one preamble byte, 1 to 7 bytes after the delimiter, one idle
+                             byte). Trunk 12 has verified and trunk 13 has verify disabled, and software reads the
+                             merge counters of both trunks back to back throughout. Meanwhile every spur sends 64- to
+                             200-byte frames at about three quarters of line rate to the next spur and to the trunks.
+                             Every delivered frame is scored, every counter word of every port must have one model
+                             value and match it, and the congestion drops must read 0
 ===========================  ==========================================================================================
 
 The replication target runs as three tests. As one run of 240 numbers at one number per 72 us
@@ -538,6 +550,19 @@ Test                       Simulated   Wall time  Result  Cover line printed
 The meter part is the longest top-level test. It runs at about 5 us per second on a lightly
 loaded machine, which is about 27 minutes for its 8 ms, so it alone still takes most of the CI
 aim of 30 minutes.
+
+``top-mpacket_flood`` must run until any backlog of counter events in the switch has reached its
+steady state. A backlog can only build while both trunks raise events faster than they drain, so
+each storm keeps the densest bursts on both trunks for about 110 us (45,000 core cycles), many
+times the longest wait of an event kind, and the ten storms meet the spur traffic and the counter
+reads in different phases. Between the storms, runs of up to 200 bursts of one kind at the 12-byte
+gap pile up one kind at a time. The flood is 2.5 ms, about 24,000 bursts per trunk, 20,000 of
+them in storms. On seed 1 the test simulated 2.9 ms in 7.0 CPU minutes (6.9 us per second) and
+passed, with 431 copies scored and 645 counter words, each with one model value, matched. The
+reference model's ``icn_model_counter_range`` gives the range it allows for a counter word, which
+the test requires to be a single value. The model used to allow ``MM_FRAG_RX`` either way for a
+continuation with no frame open and for an SMD-C with a bad fragment count byte. It now counts the
+first and never the second, as the receive rules say, and ``make model-test`` checks both.
 
 The testbench cannot provoke ``TX_UNDERRUN`` from the pins, and it sends no oversize frame on a
 spur because one takes 1.2 ms. The full-size top simulates a few thousand core cycles per
@@ -1072,6 +1097,22 @@ Scheduled traffic and shapers
 Frame preemption
 ~~~~~~~~~~~~~~~~
 
+* ``top-mpacket_flood`` passes on the design before counter events were merged as well, so it
+  does not show the lost events of that design. At the top level nothing slows the MIB enough.
+  The storms raise about one event every 8 cycles from both trunks together, and the densest
+  bursts the receive path takes (a continuation that ends after its fragment count byte, every
+  4 byte times on each trunk) would raise one every 3.2 cycles, both below the one event every
+  two cycles that the reassembly unit passes. The storms carry 2 data bytes and an mCRC in every
+  continuation, so they stay below that densest rate. The earlier design loses events only when
+  the MIB takes them far more slowly, as in the unit floods with a stalled event port.
+* The receive rules give no shortest gap or preamble that the receiver must take for an mPacket.
+  The flood keeps the 12-byte gap and the preambles of "Delimiters" outside its storms, and the
+  storms use one preamble byte and one idle byte, which the receive path takes.
+* Two outcomes of the receive rules are open, and the flood keeps away from both: whether a frame
+  reassembled from two or more mPackets with a good FCS but an illegal length counts
+  ``MM_ASS_OK`` (the model allows either, the link partner model of the testbench counts it), and
+  whether a fragment of only four bytes is a good mCRC of no data (the model takes it as one, the
+  partner model needs a data byte).
 * The mCRC is built as the interface specification defines it, the FCS of the fragment with its
   last two bytes on the wire inverted, in the switch, the link partner model and the reference
   model alike. The fpp dissector of tshark inverts the first two bytes instead, so it calls every
