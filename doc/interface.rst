@@ -345,21 +345,32 @@ For 64 core cycles after a change is accepted, the engine is still finding the e
 brings, and a frame that needs more than the events found so far waits.
 
 Hold is asserted by a SetAndHoldMAC entry and released by a SetAndReleaseMAC entry and by a swap,
-unless the new list's first entry is SetAndHoldMAC. So that the preemptable transmission can end
-before a SetAndHoldMAC entry starts, hold rises ``HL = 143 + 64 * addFragSize + A`` byte times
-before it, where 143 byte times are a 123-byte unsplittable fragment with its preamble, SMD,
-fragment count and gap. This applies from the moment the entry is one of E1 to E4, so a
-SetAndHoldMAC entry that comes closer than ``HL`` after the entry before it gets hold late.
-A release whose next SetAndHoldMAC entry is already one of E1 to E4 and within ``HL`` leaves hold
-asserted without a break, so ``MM_HOLD`` counts no new rise. The same holds at a swap into a
-list whose first entry is SetAndHoldMAC while hold is asserted. Hold is also released when the
-list stops.
+unless the new list's first entry is SetAndHoldMAC. Hold is also asserted ahead of every event
+that closes the gate of a preemptable class (its bit set in ``PORT_PREEMPT``), that is, an event
+whose gate states close a gate that is open in the entry before it, and this hold is released
+as that event takes effect. Both kinds of event get hold early, so that the preemptable
+transmission can end before the event. Hold rises ``HL = 143 + 64 * addFragSize + A`` byte times
+before the event, where 143 byte times are a 123-byte unsplittable fragment with its preamble,
+SMD, fragment count and gap. This applies from the moment the event is one of E1 to E4, so an
+event that comes closer than ``HL`` after the event before it gets hold late. Hold ahead of a
+close depends only on ``PORT_PREEMPT`` and the list, not on the state of the merge sublayer. For
+example, a list whose entry 1 is a SetGateStates entry that closes preemptable class 0 asserts
+hold ``HL`` before entry 1 starts and releases it as entry 1 starts.
 
-When preemption is active, a preemptable class whose gate closes at a SetAndHoldMAC event needs
-only ``HL + A`` byte times before the close, because hold then ends the frame's fragment at the
-next legal point, before the close, and no fragment starts or resumes while hold is asserted.
-Every other class, and every class on a port where preemption is not active, needs its whole
-frame to fit.
+A release while another event that asserts hold early is one of E1 to E4 and within ``HL``
+leaves hold asserted without a break, so ``MM_HOLD`` counts no new rise. The same holds at a swap
+into a list whose first entry is SetAndHoldMAC while hold is asserted, and for two closes of
+preemptable classes less than ``HL`` apart. Hold is also released when the list stops.
+
+When preemption is active, a preemptable class needs ``HL + A`` byte times before its close,
+whatever the operation of the closing event and whatever the frame's length. Hold then ends the
+frame's fragment at the next legal point, before the close, and no fragment starts or resumes
+while hold is asserted, so express frames that preempt the frame can delay its end but never
+put a fragment on the wire at the close. The frame must start before hold rises, which is why a
+short frame needs the same. When a preemptable class is open in all four events, its close is
+E4 (or the last event found), no hold rises ahead of it, and its frame needs the whole frame to
+fit. Every other class, and
+every class on a port where preemption is not active, needs its whole frame to fit.
 
 An express frame on a port where preemption is active can find a preemptable mPacket on the wire
 that may not be cut yet, and then waits up to ``143 + 64 * addFragSize`` byte times for the wire
@@ -367,13 +378,26 @@ that may not be cut yet, and then waits up to ``143 + 64 * addFragSize`` byte ti
 byte times, with the hold lead in place of the start allowance. For example, a 1,000-byte express
 frame on a trunk that inserts R-TAGs needs 1,223 byte times (9.784 us) at ``addFragSize`` 0.
 
+The need has no room for a verify or respond. While one is due and no preemptable frame is part
+sent, the express path takes no new frame, and a verify or respond that becomes due after a frame
+has been chosen for the express path waits until that frame has started. This covers express classes, and every class on a port where
+preemption is not active, for example while it verifies. A verify or respond can go ahead of a
+preemptable frame that has been chosen on a port where preemption is active and has not started
+yet, as an express frame can. Hold then keeps that frame off the wire at its close.
+
+A preemptable frame that has been chosen but has not started when hold rises, because express
+frames, a verify or a respond went first, starts when hold is released. When that hold is the one
+ahead of the frame's own close, the frame starts after its gate has closed. It is not on the wire
+at the close and does not count ``TX_OVERRUN``.
+
 Transmission overrun
 ~~~~~~~~~~~~~~~~~~~~
 
 A frame still on the wire (preamble to FCS) when the gate of its class closes counts
-``TX_OVERRUN`` once at its port. The fit check prevents this for frames that start while the list
-in force stays unchanged. A change accepted while a frame is on the wire, whose swap closes that
-frame's gate before the frame ends, is counted.
+``TX_OVERRUN`` once at its port. A preemptable frame between two of its fragments is not on the
+wire. The fit check and hold prevent this for frames that start while the list in force stays
+unchanged. A change accepted while a frame is on the wire, whose swap closes that frame's gate
+before the frame ends, is counted.
 
 Credit-based shapers
 ~~~~~~~~~~~~~~~~~~~~
@@ -543,13 +567,15 @@ express frame can meet is therefore a continuation mPacket of that many data byt
 ``143 + 64 * addFragSize`` byte times with its preamble, SMD, fragment count and gap
 (114.4 us on a spur and 1.144 us on a trunk at ``addFragSize`` 0), plus the transmit FIFO
 crossing of up to 4 line clocks (1.6 us on a spur, 32 ns on a trunk). The blocking bound of 125 us on a spur holds at ``addFragSize`` 0 only. A verify or respond
-that is due goes before the next frame, express frames included, so an express frame that
-meets one waits up to 84 byte times more (67.2 us on a spur). The bound does not hold in
-that case, which arises only while either side verifies.
+that is due goes before every frame chosen after it became due, express frames included, so an
+express frame that meets one waits up to 84 byte times more (67.2 us on a spur). The bound does
+not hold in that case, which arises only while either side verifies. A frame already chosen for
+the express path when the verify or respond became due starts first (see "Fit check and hold").
 
 Hold is asserted by the scheduled-traffic unit. While it is asserted the fragment on the wire
 ends at the next legal point, and no preemptable frame or continuation starts. Each rise of
-hold on a line port counts ``MM_HOLD``, whether or not its merge sublayer is enabled.
+hold on a line port counts ``MM_HOLD``, whether or not its merge sublayer is enabled. This
+includes the rises ahead of the close of a preemptable class (see "Fit check and hold").
 
 Verify and respond
 ~~~~~~~~~~~~~~~~~~
@@ -582,7 +608,8 @@ Longer frames wait for verification to end. Trunks have no such limit. After a f
 preemption and the bound does not apply.
 
 A port whose merge sublayer is enabled answers every verify it receives (SMD-V, 60 zero bytes
-and a good mCRC) with a respond after the frame in progress, whatever its own verify state and
+and a good mCRC) with a respond after the frame in progress and any frame already chosen for
+the express path, whatever its own verify state and
 its receive enable. A damaged verify is not answered. Up to three responds can be owed at once, and
 further verifies received meanwhile are not answered. A respond received outside verification
 is ignored. Each verify or respond received is counted nowhere else.
