@@ -51,11 +51,12 @@ No.  Severity  Failing case                                       Fix           
                goes out when the clock returns.
 13   Medium    An aborted frame's cells were freed by its writer  Only the frame-end pipeline frees dropped          ``unit-bqm``, ``top-traffic``
                and again by the frame-end pipeline.               frames.
-R1   High      A preemptable class closes through SetGateStates   A frame starts only if it ends by the close,       ``unit-gate``, ``top-gate_cases``
-               70 us ahead. A 1,522-byte frame starts because a   unless the closing entry is SetAndHoldMAC. Then
-               minimum fragment fits, and runs 1.15 ms past the   hold is asserted early enough for an unsplittable
-               close.                                             123-byte fragment, and no fragment starts that
-                                                                  cannot finish.
+R1   High      A preemptable class closes through SetGateStates   Hold is asserted ahead of every close of a         ``unit-gate``, ``top-gate_cases``
+               70 us ahead. A 1,522-byte frame starts because a   preemptable class, early enough for an
+               minimum fragment fits, and runs 1.15 ms past the   unsplittable 123-byte fragment, and with
+               close.                                             preemption active its frame must start before
+                                                                  hold. Every other frame starts only if it ends
+                                                                  by the close.
 R2   High      A new list with base time 10.250 ms swaps in at    A new list starts exactly at its base time, the    ``unit-gate``, ``top-gate_cases``
                the old list's next boundary (11.000 ms), so its   old list's last gate states holding after its
                phase is wrong for ever.                           last whole cycle. A base time that is not in the

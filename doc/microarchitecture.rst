@@ -399,6 +399,17 @@ the merge sublayer's own register), so a scheduler that takes longer to offer mu
 settle count (``EXPRESS_SETTLE``) with it. On a trunk the path opens at the start of the gap,
 so the wait costs nothing there, and on a spur it adds 20 ns to a gap of 9.6 us.
 
+A verify or respond that is due closes the express path (``vr_waiting``), but the scheduler can
+still take an offer in the cycle the path closes, and that take shows in the registered
+``tx_pending`` only a cycle later. The merge sublayer therefore starts the verify or respond only
+once the path has been closed for it for 2 cycles (``VR_SETTLE``), ``tx_pending`` is low and the
+eMAC intake is idle. An express frame that was chosen before the verify or respond became due
+reaches the intake and goes first, so it never waits the 84 byte times of a verify or respond,
+which its fit check does not include. The bound checker asserts that no verify or respond starts
+while ``e_pending`` is high in that cycle or the one before, or while the intake holds a frame.
+A new preemptable frame already taken by its reader is not waited for, because hold keeps it off
+the wire at its close (interface specification, "Fit check and hold").
+
 A running preemptable fragment is cut at its next legal point for hold or for an express frame
 at the eMAC intake that may be sent. The rest of an express frame that underran is only drained
 by the intake and is no reason to cut. With the settle rule above no fragment can start while the
@@ -793,6 +804,18 @@ fill from 0 without gaps and the walker never appends in the cycle a ConfigChang
 The bound checker asserts both. With preemption active an express class needs the hold lead in
 place of the start allowance, because its frame may first wait for a preemptable mPacket to reach
 a cut.
+
+Hold rises when a SetAndHoldMAC event or an event that closes a preemptable class is among the
+next four slots and within the hold lead. A close of a preemptable class is found per slot as
+the previous slot's gates, less the slot's own, masked by ``preempt_mask``, which is one AND-OR
+beside the 22-bit lead compare that was there already. The early term drops when the event
+shifts into slot 0, so this hold ends one cycle after the gates change, unless a SetAndHoldMAC
+sets the hold state. The window's ``close_hold`` for a class tells the fit check that hold comes
+ahead of the close, which is true for every close of a preemptable class. With preemption active
+such a class then needs the hold lead and the start allowance, whatever the frame's length. For
+example, on a trunk a preemptable class whose SetGateStates close is 10 us away takes a
+1,500-byte frame until 1,944 ns before the close, and hold rises 1,544 ns before it to end the
+frame's fragment in time.
 
 A shaper forms its three candidate credits in parallel: sending, climbing by the idle slope, and
 held with its pending carry taken in. Beside the sums it tests the limits on the old credit

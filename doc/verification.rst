@@ -172,7 +172,8 @@ Test                 What it checks
                      entries of 40 ns after reset, swaps in mid-cycle, every refused change, time
                      steps back and forward, hold lead and hold at swaps, fit check cases with a
                      frame that never fits, the R-TAG allowance, the hold lead of an express class
-                     under preemption at ``addFragSize`` 0 and 1, ``TX_OVERRUN``, shaper credit
+                     under preemption at ``addFragSize`` 0 and 1, hold ahead of a SetGateStates
+                     close of a preemptable class and its fit, ``TX_OVERRUN``, shaper credit
                      (with a last frame dequeued before its preamble), a second boundary, far
                      events that the walker appends behind a burst of short entries
 ``unit-merge``       a spur and a trunk port with a link partner model: every mPacket compared
@@ -183,6 +184,8 @@ Test                 What it checks
                      fragment, underruns, transmit disable with a frame open, the worst express
                      wait for the wire, and two express frames in a row, whose reader needs 30
                      cycles to start, ahead of a continuation and of a new preemptable frame.
+                     A respond, and our own verify, that become due while an express frame is
+                     being fetched go after that frame.
                      No preemptable mPacket may start while an express frame has waited more
                      than 4 cycles at its reader. The shaper window is checked against the pins
                      as in ``unit-spur_mac``, with no window for verify and respond
@@ -1052,11 +1055,42 @@ Scheduled traffic and shapers
   the change (a 100-byte frame taken 1,612 ns into the window, where 464 ns are allowed). The
   reference model follows the rule too, and takes the choice of such an express frame as up to
   the hold lead before its start.
-* Two more waits are not covered by the fit check. This was found by reading the specification,
-  and no test drives either. A verify or respond that is due goes ahead of an express frame and
-  adds up to 84 byte times, and a preemptable frame whose gate closes at a SetGateStates event is
-  fitted as a whole, although express frames can preempt it and push its last fragment past the
-  close. Both can count ``TX_OVERRUN``.
+* A verify or respond that became due while an express frame was on its way from its reader
+  (offered, fetched, or not yet at the eMAC intake) went ahead of that frame and added up to 84
+  byte times that the fit check does not include. This was found by reading. The merge sublayer
+  now starts a verify or respond only once the express path has been closed for it for 2 cycles
+  and no express frame is offered, fetched or in the intake, so the frame chosen first goes first
+  (interface specification, "Fit check and hold"). ``unit-merge`` checks it on a spur and a
+  trunk, once with the partner's verify ending while the reader model fetches for 80 byte times
+  and once with our own first verify asked for during such a fetch. The bound checker's
+  ``a_vr_after_chosen_express`` asserts it for every verify and respond. On the design before
+  the change the first case fails on the trunk, where the respond goes out ahead of the frame
+  (SMD-R before SMD-E). The second case was not run on that design. ``unit-merge`` (seed 1)
+  passes after the change.
+* A preemptable frame whose gate closed at a SetGateStates event was fitted whole, although
+  express frames could preempt it and push its last fragment past the close. Hold now rises its
+  lead ahead of every close of a preemptable class, and with preemption active such a class needs
+  the lead and the start allowance, as it did for a SetAndHoldMAC close. ``unit-gate`` compares
+  hold with its model in every cycle of every case, the random lists with random preemptable
+  masks included, and a directed case on a trunk checks one rise of hold per close and a
+  1,500-byte frame taken on the preemptable path up to 1,944 ns before its close, and never
+  without preemption. On the design before the change ``unit-gate`` fails at the first such
+  close, in the express-wait case, whose preemptable class 0 closes at every cycle start (hold 0,
+  model 1). After it the directed case takes the frame up to 8,062 ns into its 10 us window,
+  where 8,056 ns are allowed with 20 ns for the pipeline, and counts 4 rises in 4 cycles with
+  and without preemption. The whole run counts 181 rises of hold.
+* A preemptable frame that has been chosen but has not started when hold rises starts when hold
+  is released. Express frames chosen during the preemptable reader's start-up, a verify or
+  respond, or hold for a SetAndHoldMAC event that keeps its class open can hold it back that long.
+  When the hold is the one ahead of its own close, the frame starts after its gate has closed. It
+  is not on the wire at the close, so it counts no ``TX_OVERRUN``, but it is sent outside its
+  window. The interface specification states this behaviour. Keeping the express path closed
+  while a preemptable frame is on its way would remove the case, at the cost of the reader's
+  start-up on every express frame that meets one, and it has not been done. No test drives it.
+* Hold ahead of a preemptable close stops every preemptable class for the hold lead, 118.4 us on
+  a spur and 1.544 us on a trunk at ``addFragSize`` 0, once per close, and each rise counts
+  ``MM_HOLD``. Lists that close preemptable classes often therefore lose that much preemptable
+  bandwidth.
 * The fit check looks at the next four gate events only, so a class that stays open across more
   than four short entries is held back more than it needs to be.
 * The gate window runs dry when five or more entries in a row are each shorter than the walker's

@@ -65,6 +65,13 @@ module icn_mac_merge_sva #(
   wire start_vr = start && (pkt_smd == ICN_SMD_V || pkt_smd == ICN_SMD_R);
   wire pull = cdc_in_valid && cdc_in_ready;
 
+  // Verify and respond after a chosen express frame
+  // An express frame offered or fetched in this or the last cycle, or waiting in the intake,
+  // goes on the wire before any verify or respond, so the fit check needs no room for one.
+  a_vr_after_chosen_express :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_vr |-> !e_pending && !$past(e_pending) && !e_valid);
+
   // An intake byte moves only with a pull of the codec or a drain
   a_e_byte_pulled :
   assert property (@(posedge clk) disable iff (!rst_n) e_valid && e_ready |-> pull || e_draining);

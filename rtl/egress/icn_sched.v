@@ -2,7 +2,8 @@
 // A class is eligible when its head frame is known, its gate is open, the frame fits before the
 // gate closes and its shaper allows it. While preemption is active the express classes go to
 // the express reader and the preemptable ones to the preemptable reader, which is closed while
-// hold is asserted. Otherwise every class goes to the express reader, and during verify a
+// hold is asserted. Hold rises ahead of SetAndHoldMAC events and of every close of a
+// preemptable class. Otherwise every class goes to the express reader, and during verify a
 // preemptable class waits for a frame short enough for the blocking bound. The highest eligible
 // class of each set is offered while that path is open. The class of each frame taken is kept
 // until the MAC shows the frame on the wire, which drives the shapers' transmit state and the
@@ -203,6 +204,7 @@ module icn_sched #(
       .lst_rop      (lst_rop),
       .lst_rivl     (lst_rivl),
       .hold_lead    (hold_lead),
+      .hold_classes (preempt_mask),
       .running      (gate_running),
       .pending      (gate_pending),
       .hold         (gate_hold),

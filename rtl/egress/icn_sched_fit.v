@@ -2,8 +2,9 @@
 // Each class's head frame needs its wire time, with room for an inserted VLAN tag and, on a port
 // that inserts R-TAGs, an R-TAG, plus the start allowance before its gate closes. With preemption
 // active an express frame may first wait for a preemptable mPacket to reach a cut, so express
-// classes need the hold lead in place of the allowance, and a preemptable class that closes at a
-// SetAndHoldMAC event needs only the hold lead plus the allowance. Byte times are multiplied out
+// classes need the hold lead in place of the allowance. Hold rises ahead of every close of a
+// preemptable class and cuts its frame in time, so such a class needs the hold lead plus the
+// allowance whatever its length, to start before hold. Byte times are multiplied out
 // with shifts and adds, 800 ns on a spur and 8 ns on a trunk. The host port has no wire, so every
 // frame fits there.
 
@@ -21,6 +22,7 @@ module icn_sched_fit #(
 
     // from the gate engine
     input wire [8*34-1:0] close_dist,
+    // hold rises ahead of the close
     input wire [     7:0] close_hold,
     input wire [     7:0] never_close,
 

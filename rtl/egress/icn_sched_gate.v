@@ -41,6 +41,7 @@ module icn_sched_gate (
     output wire [29:0] lst_rivl,
 
     input wire [21:0] hold_lead,
+    input wire [ 7:0] hold_classes,
 
     // state and operational values
     output wire        running,
@@ -349,6 +350,7 @@ module icn_sched_gate (
       .commit_always (cmt_always_q),
       .commit_applied(win_applied),
       .hold_lead     (hold_lead),
+      .hold_classes  (hold_classes),
       .running       (running),
       .pending       (pending),
       .oper_bank     (win_oper_bank),

@@ -5,7 +5,8 @@
 // so no absolute time is needed inside a list. The change time enters only as its own countdown,
 // and a pending change turns the walker's next event into the swap when that event would fall at
 // or after the change time, or would start a cycle that ends after it. Per class, the window
-// gives the distance to the first of the next four events that closes the gate.
+// gives the distance to the first of the next four events that closes the gate. Hold rises a
+// lead ahead of a SetAndHoldMAC event and of an event that closes a preemptable class.
 
 module icn_sched_window (
     input wire clk,
@@ -37,8 +38,9 @@ module icn_sched_window (
     input  wire [7:0] commit_always,
     output wire       commit_applied,
 
-    // hold lead in nanoseconds
+    // hold lead in nanoseconds, and the preemptable classes, whose closes get hold early
     input wire [21:0] hold_lead,
+    input wire [ 7:0] hold_classes,
 
     // engine state
     output wire       running,
@@ -626,6 +628,7 @@ module icn_sched_window (
   reg [DW-1:0] cls_horizon;
   reg cls_early;
   reg cls_lead_in[1:NLOOK];
+  reg cls_pre_close[1:NLOOK];
   integer c1;
   integer c2;
 
@@ -649,7 +652,7 @@ module icn_sched_window (
           if (!cls_found[c1] && !sl_gates_q[k7][c1]) begin
             cls_found[c1] = 1'b1;
             cls_dist[c1]  = sl_d_q[k7];
-            cls_hold[c1]  = (sl_op_q[k7] == ICN_GCL_OP_HOLD);
+            cls_hold[c1]  = (sl_op_q[k7] == ICN_GCL_OP_HOLD) || hold_classes[c1];
           end
         end
         if (!cls_swap_seen) cls_open_before = cls_open_before & sl_gates_q[k7];
@@ -659,13 +662,17 @@ module icn_sched_window (
     else if (!cls_swap_seen) cls_never = 8'd0;
     cls_never = cls_never & sl_gates_q[0];
 
-    // hold rises once a SetAndHoldMAC event is within the lead
+    // hold rises once a SetAndHoldMAC event, or an event that closes a preemptable class, is
+    // within the lead
     cls_early = 1'b0;
     for (k7 = 1; k7 <= NLOOK; k7 = k7 + 1) begin
       cls_lead_in[k7] = sl_d_q[k7][DW-1] ||
                         ((sl_d_q[k7][DW-2:22] == {(DW - 23) {1'b0}}) &&
                          (sl_d_q[k7][21:0] <= hold_lead));
-      if (sl_v_q[k7] && (sl_op_q[k7] == ICN_GCL_OP_HOLD) && cls_lead_in[k7]) cls_early = 1'b1;
+      cls_pre_close[k7] = |(sl_gates_q[k7-1] & ~sl_gates_q[k7] & hold_classes);
+      if (sl_v_q[k7] && ((sl_op_q[k7] == ICN_GCL_OP_HOLD) || cls_pre_close[k7]) &&
+          cls_lead_in[k7])
+        cls_early = 1'b1;
     end
   end
 

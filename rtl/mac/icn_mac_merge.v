@@ -109,6 +109,9 @@ module icn_mac_merge #(
   // the path opens before it may start.
   localparam [3:0] EXPRESS_SETTLE = 4'd8;
 
+  // cycles a verify or respond keeps the express path closed before it may start
+  localparam [1:0] VR_SETTLE = 2'd2;
+
   // Hold and length registers
   reg        mm_hold_q;
   reg [10:0] mm_p_len_q;
@@ -188,6 +191,7 @@ module icn_mac_merge #(
   wire        cur_pmac;
   wire        cur_vr;
   wire        vr_waiting;
+  wire        vr_clear;
   wire        e_wait;
   /* verilator lint_off UNUSEDSIGNAL */
   // fragment decisions, seen by the bound checker
@@ -216,6 +220,7 @@ module icn_mac_merge #(
       .verify_start   (verify_start),
       .respond_req    (mm_respond_q != 2'd0),
       .respond_start  (respond_start),
+      .vr_clear       (vr_clear),
       .pkt_valid      (pkt_valid),
       .pkt_ready      (pkt_ready),
       .pkt_smd        (pkt_smd),
@@ -303,6 +308,21 @@ module icn_mac_merge #(
   end
 
   assign e_wait = (mm_settle_q != EXPRESS_SETTLE) || mm_e_pending_q;
+
+  // Verify and respond after a chosen express frame
+  // A verify or respond that is due closes the express path, but the scheduler can still take an
+  // offer in the cycle it closes, which only shows here a cycle later in e_pending. So it starts
+  // once the path has been closed for it that long and no express frame is offered, fetched or
+  // in the intake, to keep the fit check free of its 84 byte times.
+  reg [1:0] mm_vr_settle_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mm_vr_settle_q <= 2'd0;
+    else if (!vr_waiting) mm_vr_settle_q <= 2'd0;
+    else if (mm_vr_settle_q != VR_SETTLE) mm_vr_settle_q <= mm_vr_settle_q + 2'd1;
+  end
+
+  assign vr_clear = (mm_vr_settle_q == VR_SETTLE) && !mm_e_pending_q && e_idle;
 
   assign ptx_open = mm_active && p_idle && !p_open && !p_draining && !mm_hold_q && e_idle &&
       !e_draining && !vr_waiting && cdc_gap_open && !e_wait;

@@ -34,6 +34,7 @@ module icn_mac_merge_tx (
     output wire       verify_start,
     input  wire       respond_req,
     output wire       respond_start,
+    input  wire       vr_clear,
 
     // codec
     output wire        pkt_valid,
@@ -127,9 +128,11 @@ module icn_mac_merge_tx (
   // scheduler has offered or the express reader is still fetching.
   wire        sel_e = e_valid && !mtx_drain_e_q;
   wire        sel_cont = mtx_p_touched && !hold && !e_wait;
+  // A verify or respond also waits for an express frame that was chosen before it became due.
   wire        sel_vr_ok = !mtx_p_touched;
-  wire        sel_respond = respond_req && sel_vr_ok;
-  wire        sel_verify = verify_req && sel_vr_ok;
+  wire        sel_vr_go = sel_vr_ok && vr_clear;
+  wire        sel_respond = respond_req && sel_vr_go;
+  wire        sel_verify = verify_req && sel_vr_go;
   wire        sel_p_new = p_valid && !mtx_p_touched && !mtx_drain_p_q && !(mm_active && hold) &&
       !e_wait;
 

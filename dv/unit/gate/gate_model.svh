@@ -177,13 +177,15 @@ class gate_model;
     return (143 + 64 * add_frag + start_bytes) * byte_ns;
   endfunction
 
-  // hold as the engine drives it: the state, or a SetAndHoldMAC event among the next four
-  // (seen at t_win) within the lead of t_dist
-  function bit hold_at(longint t_state, longint t_win, longint t_dist, int add_frag);
+  // hold as the engine drives it: the state, or a SetAndHoldMAC event or an event that closes
+  // a preemptable class among the next four (seen at t_win) within the lead of t_dist
+  function bit hold_at(longint t_state, longint t_win, longint t_dist, int add_frag,
+                       int pre_mask);
     int w = at(t_win);
     bit h = hold_state_at(t_state);
     for (int k = 1; k <= 4; k++) begin
-      if (w + k < evq.size() && evq[w+k].op == OP_HOLD &&
+      if (w + k < evq.size() &&
+          (evq[w+k].op == OP_HOLD || (evq[w+k-1].gates & ~evq[w+k].gates & pre_mask) != 0) &&
           evq[w+k].t - t_dist <= hold_lead_ns(add_frag))
         h = 1;
     end
@@ -233,11 +235,12 @@ class gate_model;
       if (!found && ((evq[w+k].gates >> c) & 1) == 0) begin
         found = 1;
         close_t = evq[w+k].t;
-        close_hold = (evq[w+k].op == OP_HOLD);
+        close_hold = (evq[w+k].op == OP_HOLD) || pre;
       end
     end
     // with preemption active an express frame may wait for a preemptable mPacket to reach a cut,
-    // so it needs the hold lead in place of the start allowance
+    // so it needs the hold lead in place of the start allowance, and a preemptable frame must
+    // start before the hold that comes ahead of its close
     if (close_hold && pre && active) need = hold_lead_ns(add_frag) + start_bytes * byte_ns;
     else if (active && !pre) need = (len + 24 + (rtag ? 6 : 0)) * byte_ns + hold_lead_ns(add_frag);
     else need = (len + 24 + (rtag ? 6 : 0) + start_bytes) * byte_ns;

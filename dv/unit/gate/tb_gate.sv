@@ -287,6 +287,7 @@ module tb_gate;
   int        fit_true = 0;
   int        fit_false = 0;
   int        hold_rises = 0;
+  int        hold_rises_port[NI] = '{0, 0};
   longint    quiet_until[NI];
   bit        checking = 1'b0;
   bit        hold_prev[NI];
@@ -295,6 +296,7 @@ module tb_gate;
 
   // the fit check sees a new length or mode a few cycles late
   longint fit_input_cycle[NI];
+  longint preempt_cycle[NI];
   logic [10:0] len_prev[NI][8];
   logic [7:0] preempt_prev[NI];
   logic active_prev[NI];
@@ -309,6 +311,7 @@ module tb_gate;
           frag_prev[i] != add_frag[i] || rtag_prev[i] != rtag[i])
         changed = 1;
       if (changed) fit_input_cycle[i] = cyc;
+      if (preempt_prev[i] != preempt_mask[i]) preempt_cycle[i] = cyc;
       len_prev[i] = head_len[i];
       preempt_prev[i] = preempt_mask[i];
       active_prev[i] = mm_active[i];
@@ -366,13 +369,21 @@ module tb_gate;
                            model[i].gates_at(hist[LAT_GATE]), hist[LAT_GATE]));
           end
           checks_gate++;
-          if (hold[i] !== model[i].hold_at(hist[LAT_GATE], hist[LAT_HOLD_WIN], hist[LAT_HOLD_DIST],
-                                           int'(add_frag[i]))) begin
-            fail($sformatf("port %0d hold %b, model %b at %0d ns", port_of(i), hold[i],
-                           !hold[i], hist[LAT_GATE]));
+          // hold follows a new preemptable mask a cycle late
+          if (cyc >= preempt_cycle[i] + 3) begin
+            if (hold[i] !== model[i].hold_at(hist[LAT_GATE], hist[LAT_HOLD_WIN],
+                                             hist[LAT_HOLD_DIST], int'(add_frag[i]),
+                                             int'(preempt_mask[i]))) begin
+              dump(i);
+              fail($sformatf("port %0d hold %b, model %b at %0d ns", port_of(i), hold[i],
+                             !hold[i], hist[LAT_GATE]));
+            end
+            checks_hold++;
           end
-          checks_hold++;
-          if (hold[i] && !hold_prev[i]) hold_rises++;
+          if (hold[i] && !hold_prev[i]) begin
+            hold_rises++;
+            hold_rises_port[i]++;
+          end
           for (int c = 0; c < 8; c++) begin
             bit want;
             if (cyc < fit_input_cycle[i] + 6 || len_prev[i][c] != head_len[i][c] ||
@@ -621,7 +632,23 @@ module tb_gate;
   longint take_cycle[NI][$];
 
   always @(negedge clk) begin
-    for (int i = 0; i < NI; i++) exp_ready[i] = reader_on[i];
+    for (int i = 0; i < NI; i++) begin
+      exp_ready[i] = reader_on[i];
+      pre_ready[i] = reader_on[i];
+    end
+  end
+
+  // takes of the preemptable path
+  int     pre_take_class[NI][$];
+  longint pre_take_time[NI][$];
+
+  always @(posedge clk) begin
+    for (int i = 0; i < NI; i++) begin
+      if (rst_n && pre_valid[i] && pre_ready[i]) begin
+        pre_take_class[i].push_back(int'(pre_class[i]));
+        pre_take_time[i].push_back(hist[0]);
+      end
+    end
   end
 
   always @(posedge clk) begin
@@ -725,6 +752,76 @@ module tb_gate;
     preempt_mask[TRUNK] = 8'h00;
     mm_active[TRUNK] = 1'b0;
     add_frag[TRUNK] = 2'd0;
+  endtask
+
+  // Hold also rises its lead before a SetGateStates entry that closes a preemptable class and
+  // falls as the entry starts. With preemption active the class then needs only the lead and
+  // the allowance, 193 + 50 byte times, so in a 10 us window a 1,500-byte frame, which needs
+  // 1,574 byte times whole, is offered on the preemptable path in the first 8,056 ns. Without
+  // preemption it never fits.
+  task automatic test_pre_close_hold();
+    gcl_list_t l = make_list(now_ns() + 5_000, 20_000, 2);
+    longint lead = model[TRUNK].hold_lead_ns(0);
+    longint limit = 10_000 - lead - 50 * 8;
+    longint close_t;
+    int rises;
+    l.ivl[0] = 10_000; l.gates[0] = 'h03; l.op[0] = OP_SET;
+    l.ivl[1] = 10_000; l.gates[1] = 'h02; l.op[1] = OP_SET;
+    preempt_mask[TRUNK] = 8'h01;
+    mm_active[TRUNK] = 1'b1;
+    head_len[TRUNK][0] = 11'd1500;
+    q_head_valid[TRUNK] = 8'h01;
+    write_list(TRUNK, l);
+    change(TRUNK, l, 1);
+    close_t = l.base + l.cycle + 10_000;
+    wait_ns(close_t - now_ns() - lead - 200);
+    if (hold[TRUNK]) fail("hold early before the close of a preemptable class");
+    wait_ns(400);
+    if (!hold[TRUNK]) fail("hold not raised by its lead before the close of a preemptable class");
+    wait_ns(close_t - now_ns() + 100);
+    if (hold[TRUNK]) fail("hold kept after the close of a preemptable class");
+
+    // one rise a cycle, and long frames offered up to the lead before the close
+    for (int phase = 0; phase < 2; phase++) begin
+      longint latest = -1;
+      int takes = 0;
+      mm_active[TRUNK] = (phase == 0);
+      tx_open[TRUNK] = 1'b1;
+      ptx_open[TRUNK] = 1'b1;
+      wait_ns(l.cycle);
+      take_class[TRUNK].delete();
+      pre_take_class[TRUNK].delete();
+      pre_take_time[TRUNK].delete();
+      rises = hold_rises_port[TRUNK];
+      reader_on[TRUNK] = 1'b1;
+      wait_ns(4 * l.cycle);
+      reader_on[TRUNK] = 1'b0;
+      rises = hold_rises_port[TRUNK] - rises;
+      foreach (pre_take_class[TRUNK][k]) begin
+        longint offset = (pre_take_time[TRUNK][k] - l.base) % l.cycle;
+        if (pre_take_class[TRUNK][k] != 0) continue;
+        takes++;
+        if (offset > latest) latest = offset;
+      end
+      foreach (take_class[TRUNK][k])
+        if (take_class[TRUNK][k] == 0) fail("1,500-byte frame offered on the express path");
+      if (rises != 4) fail($sformatf("%0d hold rises in 4 cycles with one close each", rises));
+      if (phase == 0) begin
+        if (takes == 0) fail("long preemptable frame never offered ahead of hold");
+        if (latest > limit + 20 || latest < limit - 100)
+          fail($sformatf("preemptable class last taken %0d ns into its window, %0d allowed",
+                         latest, limit));
+      end else if (takes != 0) begin
+        fail("preemptable class offered on the preemptable path without preemption");
+      end
+      $display("hold ahead of a preemptable close: phase %0d, %0d takes, latest %0d ns, %0d rises",
+               phase, takes, latest, rises);
+    end
+    tx_open[TRUNK] = 1'b0;
+    ptx_open[TRUNK] = 1'b0;
+    q_head_valid[TRUNK] = 8'h00;
+    preempt_mask[TRUNK] = 8'h00;
+    mm_active[TRUNK] = 1'b0;
   endtask
 
   // a frame on the wire when a swap closes its gate counts TX_OVERRUN
@@ -1324,6 +1421,7 @@ module tb_gate;
     test_hold_spur();
     test_never_fits();
     test_express_wait();
+    test_pre_close_hold();
     test_overrun();
     test_hold_swaps();
     test_registers();

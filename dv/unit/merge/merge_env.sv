@@ -1446,6 +1446,55 @@ module merge_env #(
     wait_quiet();
   endtask
 
+  // A verify or respond that becomes due while an express frame is on its way from the reader
+  // goes after that frame, because the scheduler's fit check has no room for it. The partner's
+  // verify ends while the reader model still fetches, and so does our own first verify when
+  // the sublayer is enabled during the fetch.
+  task automatic vr_after_express();
+    bytes_t z;
+    int first;
+    byte unsigned seen[$];
+    int fetch = int'(80.0 * BYTE_NS / 2.5);
+    int responds;
+    realtime t0;
+
+    wait_quiet();
+    repeat (60) z.push_back(8'h00);
+    first = sb_smd_log.size();
+    responds = sb_respond_seen;
+    fork
+      phy_queue_mpacket(SMD_V, 7, with_mcrc(z));
+      begin
+        wait (rx_dv);
+        e_send(with_fcs(random_bytes(80)), 1'b0, fetch);
+      end
+    join
+    // the line is quiet in the gap before the respond, so wait for the respond itself
+    t0 = $realtime;
+    while (sb_respond_seen == responds && $realtime - t0 < 400 * BYTE_NS) core_cycles(64);
+    wait_quiet();
+    seen = sb_smd_log[first:$];
+    if (seen != '{SMD_E, SMD_R})
+      fail($sformatf("respond and an express frame chosen before it went out as %p", seen));
+
+    cfg_mm_enable = 1'b0;
+    core_cycles(4);
+    partner_answers = 1'b1;
+    first = sb_smd_log.size();
+    fork
+      e_send(with_fcs(random_bytes(80)), 1'b0, 200);
+      begin
+        wait (tx_pending);
+        cfg_mm_enable = 1'b1;
+      end
+    join
+    wait_status(VS_SUCCEEDED, 20 * TICK_NS, "verify after an express frame");
+    wait_quiet();
+    seen = sb_smd_log[first:$];
+    if (seen != '{SMD_E, SMD_V})
+      fail($sformatf("verify and an express frame chosen before it went out as %p", seen));
+  endtask
+
   task automatic receive_sequence();
     bytes_t f;
     int cuts[$];
@@ -1700,6 +1749,8 @@ module merge_env #(
     note("merge disabled checked");
     verify_sequence();
     note("verify checked");
+    vr_after_express();
+    note("verify and respond after a chosen express frame checked");
     receive_sequence();
     note("receive checked");
 
