@@ -397,7 +397,11 @@ A frame still on the wire (preamble to FCS) when the gate of its class closes co
 ``TX_OVERRUN`` once at its port. A preemptable frame between two of its fragments is not on the
 wire. The fit check and hold prevent this for frames that start while the list in force stays
 unchanged. A change accepted while a frame is on the wire, whose swap closes that frame's gate
-before the frame ends, is counted.
+before the frame ends, is counted. On a port where preemption is active, the hold ahead of such
+a swap cuts a preemptable frame at its next legal point as it does ahead of any close, so that
+frame is counted only when a fragment of it is still on the wire at the swap. For example, a
+1,522-byte frame of a preemptable class on a trunk, with a change accepted 4 us before its swap,
+is cut after hold rises 1.544 us before the swap (``addFragSize`` 0) and counts nothing.
 
 Credit-based shapers
 ~~~~~~~~~~~~~~~~~~~~
