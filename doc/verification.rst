@@ -1087,6 +1087,19 @@ Scheduled traffic and shapers
   window. The interface specification states this behaviour. Keeping the express path closed
   while a preemptable frame is on its way would remove the case, at the cost of the reader's
   start-up on every express frame that meets one, and it has not been done. No test drives it.
+* ``top-gates``, ``top-gate_cases`` and ``top-preempt_corners`` (seed 1) were run on this design
+  while the reference model still followed the earlier rule. ``top-preempt_corners`` passes.
+  ``top-gates`` reports model errors on trunk 12 that the new rule explains: fragments cut by the
+  hold ahead of a close of a preemptable class, which the model takes as cuts with no express
+  frame after them, preemptable frames taken within the new need that the model would not have
+  fitted whole, and ``GATE_STATUS`` reads with hold set ahead of such a close. It also counts
+  more ``MM_HOLD`` rises than the model (15 against 0 on spur 0, 97 against 41 on trunk 12), and
+  a preemptable frame on spur 0 starts 10.3 us after the model's start because hold ahead of a
+  close held it back. No ``TX_OVERRUN`` differs.
+  ``top-gate_cases`` fails in its overrun case, where a 1,522-byte frame of a preemptable class
+  is cut by the hold ahead of the swap, so ``TX_OVERRUN`` stays 0 where the test expects 1, and
+  its hold reads differ in the same way. That run was stopped after the case, and neither test
+  has been run against a model that follows the rule.
 * Hold ahead of a preemptable close stops every preemptable class for the hold lead, 118.4 us on
   a spur and 1.544 us on a trunk at ``addFragSize`` 0, once per close, and each rise counts
   ``MM_HOLD``. Lists that close preemptable classes often therefore lose that much preemptable
@@ -1142,6 +1155,10 @@ Timing and synthesis
 * After placement the packet buffer's write enable reached 24 macros across about 400 um with only
   0.21 ns of slack (``make pnr``, before clock tree and routing). Every bank now registers its own
   copy of the access, but the layout build has not been rerun to confirm the gain.
+* After the changes of the fit check, ``make synth-units`` was rerun for ``icn_sched_window``
+  (+0.74 ns from ``time_step`` to ``commit_applied``, +1.64 ns register to register) and
+  ``icn_mac_merge`` (+0.74 ns from ``e_valid`` to ``p_ready``, +1.90 ns register to register).
+  The other units were not rerun.
 * Each of the 14 core units that ``make synth-units`` times alone meets 2.5 ns at the slow
   corner, so no unit has negative slack. These are unit-level figures, with an ideal clock, no
   placement, no wires and 30% of the cycle outside every unit port (see the synthesis README,
