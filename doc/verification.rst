@@ -130,11 +130,16 @@ accepted or refused, and the model then stops predicting that port's gates. A lo
 ahead of a waiting frame, and a preemptable mPacket that goes on whole while an express frame
 waits, are errors only where the waiting frame was surely offered: gate open and fitting around
 every event of the window, hold released, credit not negative and no change in its first 64
-cycles. Hold rises a hold lead before a SetAndHoldMAC entry as soon as the entry is one of the
-next four events, even with a release or a swap before it. A release whose next SetAndHoldMAC
-entry is among the four events after it and within the hold lead keeps hold asserted, so
-``MM_HOLD`` counts no rise. Only a gap that exceeds the lead by less than one step of the time bus
-may count either way. Queue occupancy is not modelled, so copies refused for congestion
+cycles. Hold rises a hold lead before every event that is a SetAndHoldMAC entry or closes the
+gate of a preemptable class, as soon as the event is one of the next four events, even with a
+release or a swap before it. Hold raised ahead of a close falls as the close takes effect, and
+hold set by a SetAndHoldMAC entry stays until a release or a swap. When hold is up at a release
+or a close and the next such event is among the four events after it and within the hold lead,
+hold stays asserted and ``MM_HOLD`` counts no rise. Only a gap that exceeds the lead by less than
+one step of the time bus may count either way. A preemptable frame that starts as hold falls may
+have been chosen before hold rose and held back by express frames, a verify or a respond, so
+its fit is checked at any moment from its arrival, or from the end of the preemptable frame
+before it, up to its start. Queue occupancy is not modelled, so copies refused for congestion
 (``ADMISSION``, ``NO_DESC``, ``NO_BUFFER``) are accepted wherever the DUT counts them, as long as
 the totals reconcile. The model does not predict transmit watchdog timing, interrupt status other
 than ``VERIFY_FAIL``, ``TX_TS`` and ``FRER_LATENT``, the PTP clock (it follows samples of the time
@@ -353,7 +358,8 @@ taken from the random cuts, place the whole range of the request inside the fram
 
 The scheduled-traffic and timestamp tests set the PTP time first and give the model a sample of
 the time bus after every set or offset. Where they need preemption they set ``disableVerify``,
-because verification is the subject of the preemption tests. They take the model's latest start as 5 us after the
+because verification is the subject of the preemption tests, except ``top-fit_verify``, which
+needs a port that verifies. They take the model's latest start as 5 us after the
 moment the port could take a frame, which covers the 4 us start allowance of a spur, except
 ``top-cbs``, which runs on trunks only and takes 2 us. ``top-timestamps`` works out the exact
 PTP time of an instant on its own. It reads the bus in two successive cycles, whose step of 2 or
@@ -361,6 +367,15 @@ PTP time of an instant on its own. It reads the bus in two successive cycles, wh
 rising edge. The PHY models report the clock edge that sampled the SFD's last nibble or its only
 byte and move it to the medium by their own latency, which the test also writes into
 ``RX_PHY_LATENCY`` and ``TX_PHY_LATENCY``.
+
+A frame that the scheduler starts under its own rules must never overrun its gate. Every
+scheduled-traffic and preemption test (``top-gates``, ``top-gate_cases``, ``top-gate_spur``,
+``top-cbs``, ``top-fit_verify``, ``top-fit_preempt``, ``top-blocking`` and ``top-preempt_*``)
+therefore reads ``TX_OVERRUN`` of every line port once its traffic has drained and fails on any
+count, apart from the model's reconciliation of the counter. The one exception is the swap under
+a frame in ``top-gate_cases``, which must leave exactly one on trunk 12. ``top-gates`` puts
+every base time at least 400 us (spurs) or 40 us (trunks) after its change is written, so that
+no frame from before a change is still on the wire at its swap, where an overrun is allowed.
 
 ===========================  ==========================================================================================
 Test                         What it checks
@@ -448,7 +463,7 @@ Test                         What it checks
                              list holding its last states, pslverr while pending, the new list exactly at its base, the
                              admin half holding the old list); PTP steps back and forward (gates open at once, a pending
                              change dropped, the admin half restarted); a frame that fits no window, then ``QUEUE_MAX_SDU``
-                             and ``TX_MAX_SDU``; ``TX_OVERRUN`` by a swap under a frame; a gate closed only by an entry of
+                             and ``TX_MAX_SDU``; ``TX_OVERRUN`` by a swap under an express frame; a gate closed only by an entry of
                              40 or 72 ns, which no frame may run into; hold kept or released by a swap; on spur 0 a held
                              frame released by a swap to either kind of first entry
 ``top-gate_spur``            spur 0 with preemption active below class 7: a 1,522-byte preemptable frame against a 70 us
@@ -459,6 +474,17 @@ Test                         What it checks
                              class 1: the rate from first to last start within 1 % of the reserved rate (``cbs_class5_mbps``,
                              ``cbs_class4_mbps``); ``CBS_CREDIT`` polled to its high limit behind a class 1 frame and to its
                              low limit after a 1,522-byte frame; the credit still while the class's gate is closed
+``top-fit_verify``           spurs 4 and 5 verifying with no answer from the partner and no preemptable class, so every
+                             class takes the express path with the start allowance. A 300-byte class 1 frame holds each spur
+                             while a control mPacket falls due: on spur 4 the respond to the partner's verify, on spur 5 the
+                             switch's own verify, started by the enable during the frame. Class 7 opens during that frame
+                             and closes 20 byte times after a 64-byte frame's need, counted from the end of its gap. The
+                             class 7 frame must start inside a window of its class and end before the close, and the verify
+                             or respond must come after the class 1 frame
+``top-fit_preempt``          trunk 12 with preemption active: a 1,000-byte class 0 frame in a window 30 byte times longer
+                             than its whole need, closed by a SetGateStates entry, and a class 7 frame that reaches the port
+                             about 3 us after the window opens. The class 7 frame must cut the class 0 frame, and no
+                             fragment of it may be on the wire at the close
 ``top-timestamps``           random PHY latencies with fractions on all 14 line ports, line clocks at random phase and up to
                              100 ppm off; receive timestamps of trapped frames from every port and transmit timestamps of
                              injected frames sent to every port (PTP frames of 82 to 118 bytes with a version 2 header, long

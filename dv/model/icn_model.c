@@ -2285,22 +2285,28 @@ static int sched_loose(int p)
     return p >= HOST || m.sched[p].loose;
 }
 
+/* Preemptable classes at t whose gates an event with gates closes after the gates prev */
+static int preempt_closes(int p, int prev, int gates, ps_t t)
+{
+    return prev & ~gates & (int)tl_at(&m.mm_preempt[p], t) & 0xff;
+}
+
 /*
  * Hold as the engine drives it at t, without the lag: the last hold or release since the
- * list started, or the early rise ahead of a SetAndHoldMAC entry among the next four events,
- * which a release or a swap before that entry does not stop. Returns 0 released, 1 asserted,
- * 2 either.
+ * list started, or the early rise ahead of an event among the next four that is a
+ * SetAndHoldMAC entry or closes the gate of a preemptable class. A release or a swap before
+ * that event does not stop the early rise. Returns 0 released, 1 asserted, 2 either.
  */
 static int hold_now(int p, ps_t t)
 {
     const gate_run *r = run_at(p, t);
     long double x = ptp_at(t, NULL), lead, xx;
     gate_ev ev[4], back[MAX_EVENTS];
-    int n, i, state = 0;
+    int n, i, state = 0, prev, e, op;
 
-    if (!r || x < 0)
+    if (x < 0 || (!r && !run_pending(p, t)))
         return 0;
-    if (!r->all_open) {
+    if (r && !r->all_open) {
         xx = r->freeze >= 0 && x >= r->freeze ? r->freeze - 0.001L : x;
         n = run_events(r, xx - (long double)r->cycle - 1, xx + 0.001L, 1, back, 0, MAX_EVENTS);
         if (n == MAX_EVENTS)
@@ -2316,9 +2322,12 @@ static int hold_now(int p, ps_t t)
         return 1;
     lead = hold_lead(p, t) * byte_ns(p);
     n = next_events(p, t, ev, 4);
-    for (i = 0; i < n; i++)
-        if (ev[i].op == OP_HOLD && ev[i].x - lead <= x)
+    prev = run_gates(r, x, &e, &op);
+    for (i = 0; i < n; i++) {
+        if ((ev[i].op == OP_HOLD || preempt_closes(p, prev, ev[i].gates, t)) && ev[i].x - lead <= x)
             return 1;
+        prev = ev[i].gates;
+    }
     return 0;
 }
 
@@ -2364,16 +2373,17 @@ static int hold_released(int p, ps_t t1, ps_t t2)
 }
 
 /*
- * PTP time at which the open gate of cls closes for the fit check, or NEVER_NS. hold_close is
- * set when the closing event is a SetAndHoldMAC entry.
+ * PTP time at which the open gate of cls closes for the fit check, or NEVER_NS. closing is
+ * set when an event of the four closes the gate, and clear when the close is only the last
+ * event found.
  */
-static long double close_at(int p, int cls, ps_t t, int *hold_close)
+static long double close_at(int p, int cls, ps_t t, int *closing)
 {
     const gate_run *r = run_at(p, t), *pend = run_pending(p, t);
     gate_ev ev[4];
     int n, i, e, all = 1;
 
-    *hold_close = 0;
+    *closing = 0;
     if ((!r || r->all_open) && !pend)
         return NEVER_NS;
     n = next_events(p, t, ev, 4);
@@ -2395,7 +2405,7 @@ static long double close_at(int p, int cls, ps_t t, int *hold_close)
     }
     for (i = 0; i < n; i++)
         if (!((ev[i].gates >> cls) & 1)) {
-            *hold_close = ev[i].op == OP_HOLD;
+            *closing = 1;
             return ev[i].x;
         }
     if (n == 0)
@@ -2407,14 +2417,16 @@ static long double close_at(int p, int cls, ps_t t, int *hold_close)
  * Need of a frame in byte times for the fit check, with room for the tags egress may insert:
  * 4 bytes for a VLAN tag and 6 more for an R-TAG on a port set to insert them. An express frame
  * on a port where preemption is active may wait for a preemptable mPacket to reach a cut, so it
- * needs the hold lead in place of the start allowance. With active set to 0 or 1 the need is
- * taken as if preemption were inactive or active.
+ * needs the hold lead in place of the start allowance. A preemptable frame whose gate closes at
+ * one of the four events needs only the hold lead and the allowance, because hold rises ahead
+ * of every such close. With active set to 0 or 1 the need is taken as if preemption were
+ * inactive or active.
  */
-static int fit_need_as(int p, int len, int path, int hold_close, int active, ps_t t)
+static int fit_need_as(int p, int len, int path, int closing, int active, ps_t t)
 {
     int tags = 4;
 
-    if (hold_close && path == PATH_PREEMPT && active)
+    if (closing && path == PATH_PREEMPT && active)
         return hold_lead(p, t) + allowance(p);
     if (p < HOST && ((tl_at(&m.rtag_ports, t) >> (2 * p)) & 3) == 1)
         tags += 6;
@@ -2452,23 +2464,23 @@ static int gate_open(int p, int cls, ps_t t)
  */
 static int fits_at(int p, int cls, int len, int path, ps_t t)
 {
-    int hold_close, g, active;
+    int closing, g, active;
     long double close, x, need_lo, need_hi, room;
     long double slack = (long double)(GATE_LAG_HI + PTP_SLACK) / 1000.0L;
 
     g = gate_open(p, cls, t);
     if (g == 0)
         return 0;
-    close = close_at(p, cls, t, &hold_close);
+    close = close_at(p, cls, t, &closing);
     if (close >= NEVER_NS)
         return g;
     x = ptp_at(t, NULL);
     active = mm_active(p, t, t);
-    need_lo = fit_need_as(p, len, path, hold_close, active == 1, t) * byte_ns(p);
+    need_lo = fit_need_as(p, len, path, closing, active == 1, t) * byte_ns(p);
     need_hi = need_lo;
     if (active == 2) {
-        long double a = fit_need_as(p, len, path, hold_close, 0, t) * byte_ns(p);
-        long double b = fit_need_as(p, len, path, hold_close, 1, t) * byte_ns(p);
+        long double a = fit_need_as(p, len, path, closing, 0, t) * byte_ns(p);
+        long double b = fit_need_as(p, len, path, closing, 1, t) * byte_ns(p);
 
         need_lo = a < b ? a : b;
         need_hi = a < b ? b : a;
@@ -7081,6 +7093,27 @@ static ps_t ahead_in_class(int port, const copy_t *c, int cls)
     return last;
 }
 
+/*
+ * Earliest choice of a preemptable frame that starts as hold is released. It may have been
+ * chosen before hold rose and kept off the wire by express frames, a verify or a respond, so
+ * anywhere after it was ready and the previous preemptable frame had ended.
+ */
+static ps_t held_choice_from(int port, const frame_t *f, ps_t t_start)
+{
+    ps_t from = f->t_end;
+    int i;
+
+    for (i = m.nwire[port] - 1; i >= 0; i--) {
+        const burst_t *b = &m.wire[port][i];
+        if (b->t_start < t_start && b->kind == BURST_PFINAL) {
+            if (b->t_end > from)
+                from = b->t_end;
+            break;
+        }
+    }
+    return from;
+}
+
 /* Line timing of a delivered copy: store and forward, latency and strict priority */
 static int check_timing(int port, const copy_t *c, const frame_t *f, int cls, int path,
                         ps_t t_start)
@@ -7102,8 +7135,10 @@ static int check_timing(int port, const copy_t *c, const frame_t *f, int cls, in
     if (path == PATH_EXPRESS && port < HOST &&
         mm_active(port, t_start - (hold_lead(port, t_start) + 1) * byte_ps(port), t_start))
         offer = hold_lead(port, t_start);
-    if (!may_start(port, cls, f->len, path, t_start - (offer + 1) * byte_ps(port) - GATE_LAG_HI,
-                   t_start)) {
+    t_ok = t_start - (offer + 1) * byte_ps(port) - GATE_LAG_HI;
+    if (!may_start(port, cls, f->len, path, t_ok, t_start) &&
+        !(path == PATH_PREEMPT && mm_hold_span(port, t_ok, t_start) &&
+          may_start(port, cls, f->len, path, held_choice_from(port, f, t_start), t_start))) {
         long double lo, hi;
         credit_at(port, cls, t_start, &lo, &hi);
         fail("tx port %d: frame %d of class %d starts at %lld ps with its gate closed, not "
@@ -8210,17 +8245,19 @@ static void tx_ranges(int port, range *frames, range *octets)
 }
 
 /*
- * Rises of hold on port p up to t. A rise comes up to a hold lead ahead of its SetAndHoldMAC
- * entry, so one whose entry is near t may or may not be counted yet. A swap into a list whose
- * first entry is SetAndHoldMAC keeps hold as it was. When a SetAndHoldMAC entry is less than a
- * hold lead after the release, its early rise meets the release and hold may stay up, so that
- * rise is counted as either.
+ * Rises of hold on port p up to t. A rise comes up to a hold lead ahead of its event, a
+ * SetAndHoldMAC entry or a close of a preemptable class, so one whose event is near t may or
+ * may not be counted yet. A swap into a list whose first entry is SetAndHoldMAC keeps hold as
+ * it was. Hold that is up at a release, a swap or a close stays up when another such event is
+ * among the four after it and within the hold lead. Just past the lead, the fall and the
+ * early rise may meet in one core cycle, so that rise is counted as either.
  */
 static range hold_rises(int p, ps_t t)
 {
     range r = { 0, 0 };
     gate_ev *ev;
-    int n, i, k, state = 0, ever = 0, maybe = 0;
+    unsigned char *early;
+    int n, i, k, held = 0, up = 0, was_up, ever = 0, maybe = 0, prev = 0xff;
     ps_t lead;
     long double lead_ns = hold_lead(p, t) * byte_ns(p), step = ptp_rate() * CORE_PS, gap;
 
@@ -8228,35 +8265,38 @@ static range hold_rises(int p, ps_t t)
         return r;
     lead = hold_lead(p, t) * byte_ps(p) + GATE_LAG_HI;
     ev = (gate_ev *)malloc(sizeof(gate_ev) * 65536);
+    early = (unsigned char *)malloc(65536);
     n = actual_events(p, PS_NEVER + 1, t + lead, ev, 65536);
     for (i = 0; i < n; i++) {
-        int rise = 0;
+        early[i] = ev[i].op == OP_HOLD ||
+                   preempt_closes(p, prev, ev[i].gates, ev[i].t == PS_NEVER ? t : ev[i].t);
+        prev = ev[i].gates;
+    }
 
-        /*
-         * A release whose next SetAndHoldMAC entry is among the four events after it and
-         * within the hold lead keeps hold asserted. Just past the lead, the fall and the early
-         * rise may meet in one core cycle.
-         */
-        if (state && ((ev[i].swap && ev[i].op != OP_HOLD) || ev[i].op == OP_RELEASE)) {
-            for (k = i + 1; k < n && k <= i + 4 && ev[k].op != OP_HOLD && ev[k].x > 0; k++)
+    for (i = 0; i < n; i++) {
+        was_up = up || early[i];
+        if (early[i] && !up && ev[i].t != PS_NEVER) {
+            r.hi += ev[i].t - lead <= t;
+            if (!maybe)
+                r.lo += ev[i].t + GATE_LAG_HI <= t;
+            maybe = 0;
+        }
+
+        if (ev[i].op == OP_HOLD)
+            held = 1;
+        else if (ev[i].op == OP_RELEASE || ev[i].swap)
+            held = 0;
+        up = held;
+        if (!held && was_up) {
+            for (k = i + 1; k < n && k <= i + 4 && !early[k] && ev[k].x > 0; k++)
                 ;
-            gap = k < n && k <= i + 4 && ev[k].op == OP_HOLD ? ev[k].x - ev[i].x : NEVER_NS;
-            if (gap > lead_ns)
-                state = 0;
+            gap = k < n && k <= i + 4 && early[k] && ev[k].x > 0 ? ev[k].x - ev[i].x : NEVER_NS;
+            up = gap <= lead_ns;
             maybe = gap > lead_ns && gap < lead_ns + step;
         }
-        if (ev[i].op == OP_HOLD) {
-            rise = !state;
-            state = 1;
-        }
-        if (!rise || ev[i].t == PS_NEVER)
-            continue;
-        r.hi += ev[i].t - lead <= t;
-        if (!maybe)
-            r.lo += ev[i].t + GATE_LAG_HI <= t;
-        maybe = 0;
     }
     free(ev);
+    free(early);
     for (i = 0; i < m.mm_ctrl[p].n; i++)
         ever |= m.mm_ctrl[p].p[i].v & 1;
     if (sched_loose(p) || n == 65536)

@@ -3145,6 +3145,176 @@ static void test_hold_bridge(void)
 }
 
 /*
+ * Trunk 12 with preemption active and class 0 preemptable. A SetGateStates entry closes class 0
+ * at 1.1 ms for 50 us of every 150 us cycle from 1 ms. Hold rises 193 byte times (1.544 us)
+ * before the close and falls as the close takes effect. A 1,000-byte frame needs only the hold
+ * lead and the allowance (1.944 us), so it starts 4.9 us before the close, hold ends its first
+ * fragment, and the rest goes after the close while the gate is closed. Sent whole, the frame
+ * misses the cut; started under hold it does not fit.
+ */
+static const unsigned close_list[] = { 0, 0xff, 100000, 0, 0xfe, 50000 };
+
+static void close_setup(const unsigned *list, int count, unsigned cycle, unsigned preempt)
+{
+    start(12, 2);
+    vlan(1, (1 << 12) | (1 << 13), 0x7fff, 1);
+    wr(PORT_MM_CTRL(12), 0x00030a03);
+    wr(PORT_PREEMPT(12), preempt);
+    ptp_align();
+    gate_list(12, list, count, cycle, 1000000);
+}
+
+static void test_gate_close_hold(void)
+{
+    unsigned char p[1000], buf[1100];
+    long long s = 1095 * US + 100000;
+    int n, variant;
+
+    frame(p, BCAST, MAC_A, 1000, 150);
+    for (variant = 0; variant < 3; variant++) {
+        close_setup(close_list, 2, 150000, 0x01);
+        now = 1050 * US;
+        rx_at(13, p, 1000, 1095 * US);
+        switch (variant) {
+        case 0:
+            now = 1098 * US;
+            CHECK(icn_model_reg_read(PORT_MM_STATUS(12), 0x0d, 0, now) == 0,
+                  "hold clear 2 us before the close");
+            n = frag(buf, -1, p, 420, 0);
+            CHECK(txm(12, SMD_S[0], buf, n, 7, s) == 0, "fragment ended by hold");
+            now = 1099 * US;
+            CHECK(icn_model_reg_read(PORT_MM_STATUS(12), 0x1d, 0, now) == 0,
+                  "hold asserted 1 us before the close");
+            n = frag(buf, SMD_S[0], p + 420, 580, 1);
+            CHECK(txm(12, SMD_C[0], buf, n, 6, 1100 * US + 100000) == 0,
+                  "rest after the close");
+            now = 1101 * US;
+            CHECK(icn_model_reg_read(PORT_MM_STATUS(12), 0x0d, 0, now) == 0,
+                  "hold released at the close");
+            now = 1260 * US;
+            icn_model_reg_read(0x000c, 0, 0, now);
+            CHECK(icn_model_counter(12, MM_HOLD, 2) == 0, "one rise ahead of each close");
+            CHECK(icn_model_counter(12, TX_OVERRUN, 0) == 0, "no overrun");
+            CHECK(icn_model_report("") == 0, "clean");
+            break;
+        case 1:
+            CHECK(txm(12, SMD_S[0], p, 1000, 7, s) != 0, "sent whole past the close");
+            break;
+        case 2:
+            n = frag(buf, -1, p, 420, 0);
+            CHECK(txm(12, SMD_S[0], buf, n, 7, 1099 * US) != 0, "started under hold");
+            break;
+        }
+    }
+}
+
+/*
+ * Class 0 open in five entries of 2 us, then closed for 10 us, in cycles of 20 us. At 0.5 us
+ * into a cycle the four events ahead all keep class 0 open, so the close is E4 at 8 us, no hold
+ * rises ahead of it, and a 1,000-byte frame needs 8.592 us whole. At 4 us the close of entry 5
+ * is among them, and the frame needs only 1.944 us.
+ */
+static const unsigned late_close[] = { 0, 0xff, 2000, 0, 0xff, 2000, 0, 0xff, 2000,
+                                       0, 0xff, 2000, 0, 0xff, 2000, 0, 0xfe, 10000 };
+
+static void test_gate_fallback_close(void)
+{
+    unsigned char p[1000], buf[1100];
+    int n, variant;
+
+    frame(p, BCAST, MAC_A, 1000, 151);
+    for (variant = 0; variant < 2; variant++) {
+        close_setup(late_close, 6, 20000, 0x01);
+        now = 1000 * US;
+        rx_at(13, p, 1000, 1000 * US + 400000);
+        if (variant == 0) {
+            CHECK(txm(12, SMD_S[0], p, 1000, 7, 1000 * US + 500000) != 0,
+                  "whole frame that does not fit before E4");
+        } else {
+            n = frag(buf, -1, p, 560, 0);
+            CHECK(txm(12, SMD_S[0], buf, n, 7, 1004 * US) == 0, "fragment ended by hold");
+            n = frag(buf, SMD_S[0], p + 560, 440, 1);
+            CHECK(txm(12, SMD_C[0], buf, n, 6, 1010 * US + 100000) == 0, "rest after the close");
+            now = 1011 * US;
+            icn_model_reg_read(0x000c, 0, 0, now);
+            CHECK(icn_model_counter(12, MM_HOLD, 1) == 0, "one rise, none ahead of E4");
+            CHECK(icn_model_counter(12, TX_OVERRUN, 0) == 0, "no overrun");
+            CHECK(icn_model_report("") == 0, "clean");
+        }
+    }
+}
+
+/*
+ * Closes of classes 0 and 1, both preemptable, 1 us apart keep hold up between them, so
+ * MM_HOLD counts one rise a cycle. At 3 us apart hold falls at the first and rises again.
+ */
+static void test_gate_close_bridge(void)
+{
+    unsigned list[9] = { 0, 0xff, 100000, 0, 0xfe, 0, 0, 0xfc, 0 };
+    int variant;
+
+    for (variant = 0; variant < 2; variant++) {
+        unsigned gap = variant ? 3000 : 1000;
+        list[5] = gap;
+        list[8] = 50000 - gap;
+        close_setup(list, 3, 150000, 0x03);
+        now = 1100 * US + 500000;
+        CHECK(icn_model_reg_read(PORT_MM_STATUS(12), variant ? 0x0d : 0x1d, 0, now) == 0,
+              variant ? "hold clear between closes 3 us apart" : "hold up between closes 1 us apart");
+        now = 1110 * US;
+        icn_model_reg_read(0x000c, 0, 0, now);
+        CHECK(icn_model_counter(12, MM_HOLD, variant ? 2 : 1) == 0, "rises of hold");
+        CHECK(icn_model_report("") == 0, "clean");
+    }
+}
+
+/*
+ * Trunk 12 verifies (no respond comes back) with no class preemptable, so class 7 takes the
+ * express path with the start allowance. A 1,000-byte class 1 frame holds the line to
+ * 1023.26 us while the partner's verify makes a respond due. Class 7 opens at 1020 us and
+ * closes 158 byte times after the line frees, 20 more than a 64-byte frame needs. The respond
+ * goes first, after which the class 7 frame no longer fits and waits for the next cycle. Sent
+ * right after the respond, it would run past the close.
+ */
+static const unsigned respond_list[] = { 0, 0x7f, 20000, 0, 0xff, 4524, 0, 0x7f, 75476 };
+
+static void test_gate_respond_ahead(void)
+{
+    unsigned char v[64], x[1000], x_out[996], e[64], e_out[64];
+    long long tx_start = 1015 * US + 100000, free_at;
+    int n, variant;
+
+    n = verify_body(v);
+    tagged(x, BCAST, MAC_B, 1, 1, 1000, 152);
+    untag(x, 1000, x_out);
+    express_pair(e, e_out, MAC_C, 153);
+    for (variant = 0; variant < 2; variant++) {
+        start(12, 2);
+        vlan(1, (1 << 12) | (1 << 13), 0x7fff, 1);
+        wr(PORT_PREEMPT(12), 0);
+        wr(PORT_MM_CTRL(12), 0x00030a01);
+        CHECK(txm(12, 0x07, v, n, 7, now + 300000) == 0, "own verify");
+        ptp_align();
+        gate_list(12, respond_list, 3, 100000, 1000000);
+        rx_at(13, x, 1000, 1015 * US);
+        rx_at(13, e, 64, 1016 * US);
+        CHECK(txe(12, x_out, 996, tx_start) == 0, "class 1 frame");
+        now = 1017 * US;
+        rxm(12, 0x07, v, n, 0);
+        free_at = tx_start + (8 + 996 + 12) * TRUNK_BYTE;
+        CHECK(txm(12, 0x19, v, n, 7, free_at) == 0, "respond after the class 1 frame");
+        if (variant == 0) {
+            CHECK(txe(12, e_out, 64, 1120 * US + 100000) == 0, "class 7 in the next cycle");
+            CHECK(icn_model_counter(12, TX_OVERRUN, 0) == 0, "no overrun");
+            CHECK(icn_model_report("") == 0, "clean");
+        } else {
+            CHECK(txe(12, e_out, 64, txm_end + 12 * TRUNK_BYTE) != 0,
+                  "class 7 after the respond, past its close");
+        }
+    }
+}
+
+/*
  * Trunk 12 runs classes 0 to 7 for 50 us, then 0 to 6, in cycles of 100 us from 1 ms. A new
  * list of class 7 alone has its base 1 ns after the second entry of a cycle starts, so the
  * swap follows that entry's start within one core cycle and may take effect a cycle late.
@@ -3209,6 +3379,10 @@ int main(void)
     test_down_window();
     test_hold_bridge();
     test_gate_crowded();
+    test_gate_close_hold();
+    test_gate_fallback_close();
+    test_gate_close_bridge();
+    test_gate_respond_ahead();
     test_max_sdu();
     test_gate_list();
     test_gate_hold();

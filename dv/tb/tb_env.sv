@@ -53,6 +53,7 @@ package tb_env_pkg;
     `include "tests_ptp.svh"
     `include "tests_preempt.svh"
     `include "tests_sched.svh"
+    `include "tests_fit.svh"
     `include "tests_ts.svh"
     `include "tests_frer.svh"
     `include "tests_qci.svh"
@@ -97,6 +98,8 @@ package tb_env_pkg;
         "gate_cases":  test_gate_cases();
         "gate_spur":   test_gate_spur();
         "cbs":         test_cbs();
+        "fit_verify":  test_fit_verify();
+        "fit_preempt": test_fit_preempt();
         "timestamps":  test_timestamps();
         "frer_replication_1": test_frer_replication(1);
         "frer_replication_2": test_frer_replication(2);

@@ -325,6 +325,7 @@
     if (tb_mm::port_of(spur).preempted < 3) fail($sformatf("only %0d frames preempted on spur %0d",
                                                           tb_mm::port_of(spur).preempted, spur));
     if (tb_mm::port_of(trunk).preempted == 0) fail("no frame preempted on the trunk");
+    check_overruns();
   endtask
 
   // Waits for the next preemptable frame's start fragment on a spur
@@ -426,6 +427,7 @@
           fail($sformatf("%s: %0d frames preempted on egress and %0d reassembled on ingress, each must be at least 1",
                          kind ? "trunks" : "spurs", egress_cut[kind], ingress_joined[kind]));
     end
+    check_overruns();
   endtask
 
   // ------------------------------------------------------------------------------------------
@@ -602,6 +604,7 @@
     join
     verify_during_frame(12, 13);
     wait_expected(13, 5000.0);
+    check_overruns();
   endtask
 
   // ------------------------------------------------------------------------------------------
@@ -620,6 +623,7 @@
       end
       verify_failure(8);
     join
+    check_overruns();
   endtask
 
   // addFragSize 1: the minimum fragment is 124 bytes
@@ -907,4 +911,5 @@
       end
     join
     drain(6000.0, 300.0);
+    check_overruns();
   endtask

@@ -204,6 +204,23 @@
     for (int r = 0; r < ICN_RSN_COUNT; r++) mib_counters.push_back(32 + r);
   endtask
 
+  // TX_OVERRUN of every line port once the traffic has drained. Only the port named by
+  // overrun_port may count, and then exactly overrun_count, the overruns its test causes on
+  // purpose.
+  task check_overruns(int overrun_port = -1, int overrun_count = 0);
+    logic [31:0] value;
+    drain();
+    for (int p = 0; p < NUM_SPUR + NUM_TRUNK; p++) begin
+      read_counter(p, ICN_MIB_TX_OVERRUN, value);
+      if (p == overrun_port && value !== 32'(overrun_count))
+        fail($sformatf("port %0d: TX_OVERRUN %0d at the end of the test, expected exactly %0d", p, value,
+                       overrun_count));
+      else if (p != overrun_port && value !== 0)
+        fail($sformatf("port %0d: TX_OVERRUN %0d at the end of the test, where no frame may overrun its gate", p,
+                       value));
+    end
+  endtask
+
   // Read back of registers the model predicts: status, operational registers and the entries
   // of the operational list, the only ones surely written since reset
   task gate_readback(int port);
@@ -282,6 +299,13 @@
     if (cycle < 40) cycle = 40;
   endfunction
 
+  // A frame that was on the wire when a change was accepted must have left it by the base time,
+  // because the swap may close its gate and that overrun is allowed. The time covers the
+  // longest frame of gates_traffic cut once by two express frames.
+  function longint swap_clearance(int port);
+    return port < NUM_SPUR ? 400000 : 40000;
+  endfunction
+
   // One port's lists, changed at random base times until t_end. A new base is either a fixed
   // lead ahead or inside a cycle of the running list.
   task gates_driver(int port, bit hold_ops, realtime t_end);
@@ -294,7 +318,7 @@
     while ($realtime < t_end) begin
       random_list(port, hold_ops, list, cycle);
       lead = longint'(byte_time * real'(gen.range(port < NUM_SPUR ? 10 : 500, port < NUM_SPUR ? 600 : 6000)));
-      if (lead < 4000) lead = 4000;
+      if (lead < swap_clearance(port) + 4000) lead = swap_clearance(port) + 4000;
       base = ptp_now() + lead;
       if (run_cycle[port] > 0 && gen.chance(60)) begin
         longint k = (base - run_base[port]) / run_cycle[port] + 1;
@@ -303,7 +327,7 @@
       if (sim_of_ptp(base) > t_end) break;
       gate_write_list(port, list);
       gate_admin(port, cycle, list.size(), gen.chance(30) ? longint'(gen.range(0, 5000)) : 0);
-      if (ptp_now() + 3000 > base) base = ptp_now() + 4000;
+      if (ptp_now() + swap_clearance(port) > base) base = ptp_now() + swap_clearance(port);
       gate_base(port, base);
       begin
         bit err;
@@ -422,6 +446,7 @@
     gates_open_all(ports);
     drain(4000.0);
     foreach (ports[i]) gate_readback(ports[i]);
+    check_overruns();
   endtask
 
   // ------------------------------------------------------------------------------------------
@@ -775,7 +800,9 @@
     gates_open_all('{13});
   endtask
 
-  // A change accepted while a frame is on the wire, whose swap closes its gate: TX_OVERRUN
+  // A change accepted while a frame is on the wire, whose swap closes its gate: TX_OVERRUN.
+  // The frame is of express class 7, because hold rises ahead of a swap that closes a
+  // preemptable class and would end that frame's fragment before the swap.
   task case_overrun();
     gate_entry_t list[$];
     line_item long_frame;
@@ -784,11 +811,11 @@
     bit err;
     egress_record rec;
 
-    list.push_back(entry_of(OP_SET_GATES, 8'hFD, 10000));
+    list.push_back(entry_of(OP_SET_GATES, 8'h7F, 10000));
     list.push_back(entry_of(OP_SET_GATES, ALL_OPEN, 10000));
     gate_write_list(12, list);
     gate_admin(12, 20000, 2);
-    long_frame = class_item(13, 12, 1, 1522, 9);
+    long_frame = class_item(13, 12, 7, 1522, 9);
     send_item(13, long_frame);
     while (agent(12).tx_starts == starts) #8;
     base = ptp_now() + 4000;
@@ -800,7 +827,7 @@
     run_list[12] = list;
     wait_egress(12, long_frame, 50.0, rec);
     if (rec == null || ptp_of_sim(rec.t_start) > base || ptp_of_sim(rec.t_end) < base)
-      fail("port 12: the long class 1 frame was not on the wire at the swap");
+      fail("port 12: the long class 7 frame was not on the wire at the swap");
     expect_counter_value(12, ICN_MIB_TX_OVERRUN, 1, "TX_OVERRUN");
     gates_open_all('{12});
   endtask
@@ -812,8 +839,11 @@
     longint base;
     line_item express, preemptable;
     egress_record rec;
-    logic [31:0] status;
+    logic [31:0] status, holds_before;
 
+    // Earlier cases close preemptable classes, which raises hold too, so only this case's rise
+    // is counted
+    read_counter(12, ICN_MIB_MM_HOLD, holds_before);
     hold_list.push_back(entry_of(OP_HOLD, ALL_OPEN, 10000));
     hold_list.push_back(entry_of(OP_SET_GATES, ALL_OPEN, 10000));
     base = ptp_now() + 10000;
@@ -843,7 +873,7 @@
     expect_gate_status(12, 0, 1, 0, ALL_OPEN, "after a swap to a SetGateStates entry");
     wait_egress(12, preemptable, 50.0, rec);
     if (rec == null || ptp_of_sim(rec.t_start) < base) fail("port 12: preemptable frame did not wait for the swap");
-    expect_counter_value(12, ICN_MIB_MM_HOLD, 1, "MM_HOLD");
+    expect_counter_value(12, ICN_MIB_MM_HOLD, longint'(holds_before) + 1, "MM_HOLD");
   endtask
 
   // Spur 0, class 1 preemptable. A 1,522-byte frame meets a 70 us window closed by
@@ -1017,6 +1047,7 @@
     gates_open_all(ports);
     drain(4000.0);
     foreach (ports[i]) gate_readback(ports[i]);
+    check_overruns(12, 1);
   endtask
 
   task test_gate_spur();
@@ -1029,6 +1060,7 @@
     gates_open_all(ports);
     drain(4000.0);
     foreach (ports[i]) gate_readback(ports[i]);
+    check_overruns();
   endtask
 
   // ------------------------------------------------------------------------------------------
@@ -1193,4 +1225,5 @@
     gates_open_all(ports);
     drain(3000.0);
     gate_readback(12);
+    check_overruns();
   endtask
