@@ -3,28 +3,16 @@
   // ------------------------------------------------------------------------------------------
   // A verify or respond ahead of an express frame
 
-  // Spurs 4 and 5 verify and the partner never answers, so preemption stays inactive there and
-  // every class takes the express path. No class is preemptable, because a spur that verifies
-  // holds back long frames of such a class.
-  localparam int VERIFY_CYCLE = 800000;
-  localparam int VERIFY_CLOSE = 366400;
-
-  // Class 1 opens at 20 us and class 7 at 170 us. Class 7 closes at 366.4 us, 20 byte times
-  // after the need of a 64-byte frame (93 byte times) counted from the end of the gap after the
-  // 300-byte class 1 frame that starts at 20 us.
-  function void verify_list(output gate_entry_t list[$]);
-    list.delete();
-    list.push_back(entry_of(OP_SET_GATES, 8'h7D, 20000));
-    list.push_back(entry_of(OP_SET_GATES, 8'h7F, 150000));
-    list.push_back(entry_of(OP_SET_GATES, ALL_OPEN, VERIFY_CLOSE - 170000));
-    list.push_back(entry_of(OP_SET_GATES, 8'h7D, VERIFY_CYCLE - VERIFY_CLOSE));
-  endfunction
-
-  task verify_partner(int port);
-    agent(port).mm_enable = 1;
-    agent(port).mm_respond = 0;
-    wr(port_reg(port, ICN_REG_PORT_PREEMPT), 32'd0);
-  endtask
+  // Trunk 12 verifies and the partner never answers, so preemption stays inactive and every
+  // class takes the express path. Class 7 opens 10 us into each 20 us cycle for 20 byte times
+  // more than a 64-byte frame needs (138 byte times), and its frame waits there from the cycle
+  // start. A verify or respond that falls due while that frame is on its way from its reader,
+  // up to 250 ns after the gate opens, must not go ahead of it, so the falls are swept across
+  // that time in steps of 25 or 30 ns.
+  localparam int VERIFY_CYCLE = 20000;
+  localparam int VERIFY_OPEN = 10000;
+  localparam int VERIFY_WINDOW = (138 + 20) * 8;
+  localparam int VERIFY_STEPS = 16;
 
   // verifyTime 127 ms and verifyLimit 1: one verify, then verifying for the rest of the test
   task verify_start(int port);
@@ -33,90 +21,102 @@
     wr(port_reg(port, ICN_REG_PORT_MM_CTRL), mm_ctrl(1, 0, 0, 127, 1));
   endtask
 
-  // Control mPackets the partner has seen from the switch on a port
   function int controls_seen(int port);
     return agent(port).responds_seen + agent(port).verifies_seen;
   endfunction
 
-  // The class 1 frame holds the spur while the verify or respond falls due. With own_verify
-  // clear the partner sends a verify, which the switch owes a respond; with it set the switch's
-  // merge sublayer is enabled, which starts its own verify.
-  task verify_ahead(int port, bit own_verify, line_item blocker, line_item express, longint base);
-    realtime t_first, t_control = 0;
-    egress_record blocked, rec;
+  // One attempt: the class 7 frame queued at a cycle start, and the verify or respond made due
+  // near its gate's opening at offset_ns. Returns whether the control mPacket and the frame
+  // met on the wire, one right behind the other.
+  task verify_attempt(bit own_verify, int index, int offset_ns, output bit adjacent);
+    longint cycle_start = run_base[12] + ((ptp_now() - run_base[12]) / VERIFY_CYCLE + 1) * VERIFY_CYCLE;
+    longint open_at = cycle_start + VERIFY_OPEN;
+    line_item express;
+    egress_record rec;
+    realtime t_control = 0, control_ns = 72.0 * byte_ns(12), deadline;
     int controls;
-    longint cycle_start, offset;
-    realtime deadline;
+    longint start, window;
 
-    next_burst(port, t_first);
-    controls = controls_seen(port);
+    adjacent = 0;
+    wait_ptp(cycle_start + 500);
+    if (own_verify) wr(port_reg(12, ICN_REG_PORT_MM_CTRL), 32'd0);
+    express = class_item(13, 12, 7, 64, index);
+    send_item(13, express);
+    controls = controls_seen(12);
     if (own_verify) begin
-      #100000;
-      verify_start(port);
+      wait_ptp(open_at + offset_ns);
+      verify_start(12);
     end else begin
-      #30000;
-      agent(port).verify_req = 1;
+      line_item verify = new();
+      verify.mm = MM_RAW;
+      verify.no_sfd = 1;
+      verify.data = tb_mm::control_mpacket(tb_mm::ICN_SMD_V);
+      verify.start_at = sim_of_ptp(open_at + offset_ns) - control_ns;
+      send_item(12, verify);
     end
 
-    deadline = $realtime + 1500000.0;
+    deadline = $realtime + 3.0 * VERIFY_CYCLE;
     do begin
-      #500;
-      if (t_control == 0 && controls_seen(port) > controls) t_control = $realtime;
-      rec = egress_of(port, express);
+      #20;
+      if (t_control == 0 && controls_seen(12) > controls) t_control = $realtime;
+      rec = egress_of(12, express);
     end while ((rec == null || t_control == 0) && $realtime < deadline);
-    blocked = egress_of(port, blocker);
-    if (blocked == null || rec == null || t_control == 0) begin
-      fail($sformatf("port %0d: class 1 frame, express frame or %s not seen", port, own_verify ? "verify" : "respond"));
+    if (rec == null || t_control == 0) begin
+      fail($sformatf("port 12: class 7 frame or %s of attempt %0d not seen", own_verify ? "verify" : "respond", index));
       return;
     end
-    if (t_control < blocked.t_end)
-      fail($sformatf("port %0d: %s sent before the class 1 frame ended, so nothing waited", port,
-                     own_verify ? "verify" : "respond"));
 
-    // The express frame must leave inside a window of its class and end before its close
-    cycle_start = base + (ptp_of_sim(rec.t_start) - base) / VERIFY_CYCLE * VERIFY_CYCLE;
-    offset = ptp_of_sim(rec.t_start) - cycle_start;
-    note($sformatf("port %0d: express frame from %0.1f to %0.1f us into its cycle, %s seen %0.1f us after the class 1 frame",
-                   port, real'(offset) / 1000.0, real'(ptp_of_sim(rec.t_end) - cycle_start) / 1000.0,
-                   own_verify ? "verify" : "respond", (t_control - blocked.t_end) / 1000.0));
-    if (offset < 170000 || ptp_of_sim(rec.t_end) > cycle_start + VERIFY_CLOSE)
-      fail($sformatf("port %0d: express frame on the wire from %0d to %0d ns into its cycle, class 7 is open from 170000 to %0d ns",
-                     port, offset, ptp_of_sim(rec.t_end) - cycle_start, VERIFY_CLOSE));
+    start = ptp_of_sim(rec.t_start);
+    window = run_base[12] + (start - run_base[12]) / VERIFY_CYCLE * VERIFY_CYCLE + VERIFY_OPEN;
+    adjacent = (rec.t_start - t_control >= 0.0 && rec.t_start - t_control < 300.0) ||
+               (t_control - control_ns - rec.t_end >= 0.0 && t_control - control_ns - rec.t_end < 300.0);
+    note($sformatf("port 12: %s due near %0d ns after the opening, class 7 frame %0d ns into %s window, control mPacket ends %0.0f ns after the frame starts",
+                   own_verify ? "verify" : "respond", offset_ns, start - window, window == open_at ? "its" : "a later",
+                   t_control - rec.t_start));
+    if (start < window || ptp_of_sim(rec.t_end) > window + VERIFY_WINDOW)
+      fail($sformatf("port 12: class 7 frame on the wire from %0d to %0d ns after its gate opened, which closes at %0d ns",
+                     start - window, ptp_of_sim(rec.t_end) - window, VERIFY_WINDOW));
   endtask
 
   task test_fit_verify();
-    int ports[$] = '{4, 5};
+    int ports[$] = '{12};
     gate_entry_t list[$];
-    line_item blocker[2], express[2];
-    longint base;
+    int met;
+    bit adjacent;
 
     sched_setup(ports, 64'd5 * NS_PER_SEC + 64'd250_000_000);
     tb_model::set_option(tb_model::OPT_LATENCY, 5000000);
-    verify_partner(4);
-    verify_partner(5);
-    verify_start(4);
-    while (agent(4).verifies_seen == 0) #2000;
+    agent(12).mm_enable = 1;
+    agent(12).mm_respond = 0;
+    wr(port_reg(12, ICN_REG_PORT_PREEMPT), 32'd0);
+    verify_start(12);
+    while (agent(12).verifies_seen == 0) #200;
     counters_all();
 
-    verify_list(list);
-    base = ptp_now() + 20000;
-    foreach (ports[i]) gate_start(ports[i], list, VERIFY_CYCLE, base);
-    wait_ptp(base + 1000);
-    foreach (ports[i]) begin
-      blocker[i] = class_item(13, ports[i], 1, 300, 10 + i);
-      express[i] = class_item(13, ports[i], 7, 64, 20 + i);
-      send_item(13, blocker[i]);
-    end
-    foreach (ports[i]) send_item(13, express[i]);
+    list.push_back(entry_of(OP_SET_GATES, 8'h7F, VERIFY_OPEN));
+    list.push_back(entry_of(OP_SET_GATES, ALL_OPEN, VERIFY_WINDOW));
+    list.push_back(entry_of(OP_SET_GATES, 8'h7F, VERIFY_CYCLE - VERIFY_OPEN - VERIFY_WINDOW));
+    gate_start(12, list, VERIFY_CYCLE, ptp_now() + 20000);
 
-    fork
-      verify_ahead(4, 0, blocker[0], express[0], base);
-      verify_ahead(5, 1, blocker[1], express[1], base);
-    join
+    // The partner's verify, answered with a respond
+    met = 0;
+    for (int k = 0; k < VERIFY_STEPS; k++) begin
+      verify_attempt(0, 40 + k, -200 + 30 * k, adjacent);
+      met += adjacent;
+    end
+    if (met == 0) fail("port 12: no respond met a class 7 frame on the wire");
+
+    // The switch's own verify, started by the enable
+    met = 0;
+    for (int k = 0; k < VERIFY_STEPS; k++) begin
+      verify_attempt(1, 60 + k, -100 + 25 * k, adjacent);
+      met += adjacent;
+    end
+    if (met == 0) fail("port 12: no verify met a class 7 frame on the wire");
 
     gates_open_all(ports);
     drain(4000.0);
-    foreach (ports[i]) gate_readback(ports[i]);
+    gate_readback(12);
     check_overruns();
   endtask
 
