@@ -474,13 +474,14 @@ Test                         What it checks
                              class 1: the rate from first to last start within 1 % of the reserved rate (``cbs_class5_mbps``,
                              ``cbs_class4_mbps``); ``CBS_CREDIT`` polled to its high limit behind a class 1 frame and to its
                              low limit after a 1,522-byte frame; the credit still while the class's gate is closed
-``top-fit_verify``           spurs 4 and 5 verifying with no answer from the partner and no preemptable class, so every
-                             class takes the express path with the start allowance. A 300-byte class 1 frame holds each spur
-                             while a control mPacket falls due: on spur 4 the respond to the partner's verify, on spur 5 the
-                             switch's own verify, started by the enable during the frame. Class 7 opens during that frame
-                             and closes 20 byte times after a 64-byte frame's need, counted from the end of its gap. The
-                             class 7 frame must start inside a window of its class and end before the close, and the verify
-                             or respond must come after the class 1 frame
+``top-fit_verify``           trunk 12 verifying with no answer from the partner and no preemptable class, so every class
+                             takes the express path with the start allowance. Class 7 opens 10 us into each 20 us cycle
+                             for 20 byte times more than a 64-byte frame needs, and one such frame waits for each opening.
+                             The partner's verify, whose respond falls due, ends at one of 16 times from 200 ns before to
+                             250 ns after the opening, and then the switch's own verify is started by 16 enables from
+                             100 ns before to 275 ns after it. Every class 7 frame must start inside a window of its class
+                             and end before its close, and at least one respond and one verify must meet the class 7 frame
+                             back to back on the wire
 ``top-fit_preempt``          trunk 12 with preemption active: a 1,000-byte class 0 frame in a window 30 byte times longer
                              than its whole need, closed by a SetGateStates entry, and a class 7 frame that reaches the port
                              about 3 us after the window opens. The class 7 frame must cut the class 0 frame, and no
@@ -1034,6 +1035,24 @@ and drops it from 137.0 ns, and a reset release saves it up to 127.5 ns and drop
 130.0 ns, within the 10 ns the reset takes to end. ``top-cbs`` failed in that run too, and passes
 since the fix of the shaper window (see "Scheduled traffic and shapers").
 
+``top-fit_verify`` and ``top-fit_preempt`` drive the two waits that the fit check of the design
+leaves out (see "Scheduled traffic and shapers"), and are listed in ``dv/tests/known_issues.txt``
+until the design follows "Fit check and hold" of the interface specification. On the present
+design ``top-fit_preempt`` (seed 1, 127 us simulated) fails as it should. No hold rises ahead of
+the SetGateStates close, the continuation after the express frame is on the wire from 2,669 to
+9,030 ns after the window opened, against a close at 8,832 ns, ``TX_OVERRUN`` of trunk 12 is 1,
+and ``MM_HOLD`` is 0 where the model expects 2. A first version of ``top-fit_verify`` held two
+spurs with a 300-byte frame while the verify or respond fell due, and it passed on the present
+design. The control mPacket went first and the class 7 frame was held for the next window, so a
+verify or respond that is due before the frame is chosen never made it overrun. The test now
+sweeps the fall across the frame's way from its reader on trunk 12, and this version has not
+been run on the present design.
+
+The reference model follows the new rule, so on the present design it also disagrees with every
+test in which a SetGateStates entry or a swap closes a preemptable class, because no hold rises
+ahead of such a close. These are ``top-gates``, ``top-gate_cases`` and ``top-gate_spur``, none of
+which was run on the present design with this model.
+
 Forwarding, buffers and streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1198,6 +1217,23 @@ Checkers and models
 * The Murphi models were not rerun after the RTL of the merge sublayer and FRER was written.
 * Metastability in the FIFO reset handshake is simulated only by a synchronizer model that
   resolves one edge late. The handshake has no Murphi model yet.
+* The reference model checks a preemptable frame that starts as hold falls only for having
+  fitted at some moment after it arrived or after the preemptable frame before it ended, because
+  the interface specification lets a frame chosen before hold rose wait behind express frames, a
+  verify or a respond. A frame that starts late for another reason passes that check.
+* The model allows an ``MM_HOLD`` count of 0 on a port whose merge sublayer was never enabled,
+  although every rise of hold counts. Hold now rises ahead of every close of a preemptable class,
+  so such a port can count rises that the model does not require.
+* The ``TX_OVERRUN`` check at the end of ``top-blocking`` and ``top-preempt_*`` can only catch a
+  count without a cause, because these tests run no gate list and no gate ever closes.
+* ``top-gates`` keeps every base time 400 us (spurs) or 40 us (trunks) after its change, which
+  covers the longest frame of its traffic cut by two express frames. A frame held back longer
+  than that would still be on the wire at a swap, where an overrun is allowed, and would fail the
+  test's check.
+* ``top-fit_verify`` requires a control mPacket to meet a class 7 frame back to back, which also
+  happens when the verify or respond fell due after the frame had started. On the design after
+  the fit change nothing therefore shows that an attempt fell inside the frame's way from its
+  reader, and only the failures on the design before the change show that the sweep reaches it.
 
 Coverage and CI
 ~~~~~~~~~~~~~~~
