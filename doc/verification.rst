@@ -1022,8 +1022,9 @@ Failing or not yet run tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The last run of ``.ci/run`` from a clean clone (seed 1) passed every unit and top-level test
-(75 in all), ``make coverage``, ``make formal`` and ``make mutants``. No test is listed as failing
-in ``dv/tests/known_issues.txt``, which lists only the two coverage misses of the next sections.
+(75 in all), ``make coverage``, ``make formal`` and ``make mutants``. At that run
+``dv/tests/known_issues.txt`` listed only the two coverage misses of the next sections, and it
+now lists the two fit tests below as well.
 The documents were edited after that run, but no test input.
 
 ``top-reset_tx_release`` failed in the run before, and the failure was the reference model's. A
