@@ -1024,8 +1024,8 @@ Failing or not yet run tests
 The last run of ``.ci/run`` from a clean clone (seed 1) passed every unit and top-level test
 (75 in all), ``make coverage``, ``make formal`` and ``make mutants``. At that run
 ``dv/tests/known_issues.txt`` listed only the two coverage misses of the next sections, and it
-now lists the two fit tests below as well.
-The documents were edited after that run, but no test input.
+now lists the two fit tests below as well. The reference model and the scheduled-traffic tests
+have changed since that run.
 
 ``top-reset_tx_release`` failed in the run before, and the failure was the reference model's. A
 copy on trunk 12 made the model decide a 64-byte frame for trunk 13 shortly after its end, before
