@@ -1049,6 +1049,13 @@ verify or respond that is due before the frame is chosen never made it overrun. 
 sweeps the fall across the frame's way from its reader on trunk 12, and this version has not
 been run on the present design.
 
+Both tests pass (seed 1) on the design with the fit change, merged with this testbench for a
+trial run. ``top-fit_preempt`` simulated 129 us, and its class 0 frame came in four mPackets, the
+last ending 1,798 ns after the close. ``top-fit_verify`` simulated 977 us. A respond or verify due
+up to 20 ns before the opening went first and the class 7 frame took the next window, and from
+10 ns after the opening on the frame went first and the control mPacket followed it directly.
+Neither test counted ``TX_OVERRUN``, and the model reported no error.
+
 The reference model follows the new rule, so on the present design it also disagrees with every
 test in which a SetGateStates entry or a swap closes a preemptable class, because no hold rises
 ahead of such a close. These are ``top-gates``, ``top-gate_cases`` and ``top-gate_spur``, none of
