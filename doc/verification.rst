@@ -1055,10 +1055,10 @@ last ending 1,798 ns after the close. ``top-fit_verify`` simulated 977 us. A res
 up to 20 ns before the opening went first and the class 7 frame took the next window, and from
 10 ns after the opening on the frame went first and the control mPacket followed it directly.
 Neither test counted ``TX_OVERRUN``, and the model reported no error. On the same trial build
-``top-gate_cases`` (3 ms simulated, 8.5 minutes) and ``top-gate_spur`` (3 ms, 7.8 minutes) pass
-with the model's hold ahead of preemptable closes and the new ``TX_OVERRUN`` checks. ``top-gates``,
-``top-cbs``, ``top-blocking`` and ``top-preempt_*`` were not run with these checks on either
-design.
+``top-gate_cases`` (3 ms simulated, 8.5 minutes), ``top-gate_spur`` (3 ms, 7.8 minutes) and
+``top-cbs`` (4 ms, 10 minutes) pass with the model's hold ahead of preemptable closes and the new
+``TX_OVERRUN`` checks. ``top-gates``, ``top-blocking`` and ``top-preempt_*`` were not run with
+these checks on either design.
 
 The reference model follows the new rule, so on the present design it also disagrees with every
 test in which a SetGateStates entry or a swap closes a preemptable class, because no hold rises
