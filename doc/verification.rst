@@ -130,11 +130,16 @@ accepted or refused, and the model then stops predicting that port's gates. A lo
 ahead of a waiting frame, and a preemptable mPacket that goes on whole while an express frame
 waits, are errors only where the waiting frame was surely offered: gate open and fitting around
 every event of the window, hold released, credit not negative and no change in its first 64
-cycles. Hold rises a hold lead before a SetAndHoldMAC entry as soon as the entry is one of the
-next four events, even with a release or a swap before it. A release whose next SetAndHoldMAC
-entry is among the four events after it and within the hold lead keeps hold asserted, so
-``MM_HOLD`` counts no rise. Only a gap that exceeds the lead by less than one step of the time bus
-may count either way. Queue occupancy is not modelled, so copies refused for congestion
+cycles. Hold rises a hold lead before every event that is a SetAndHoldMAC entry or closes the
+gate of a preemptable class, as soon as the event is one of the next four events, even with a
+release or a swap before it. Hold raised ahead of a close falls as the close takes effect, and
+hold set by a SetAndHoldMAC entry stays until a release or a swap. When hold is up at a release
+or a close and the next such event is among the four events after it and within the hold lead,
+hold stays asserted and ``MM_HOLD`` counts no rise. Only a gap that exceeds the lead by less than
+one step of the time bus may count either way. A preemptable frame that starts as hold falls may
+have been chosen before hold rose and held back by express frames, a verify or a respond, so
+its fit is checked at any moment from its arrival, or from the end of the preemptable frame
+before it, up to its start. Queue occupancy is not modelled, so copies refused for congestion
 (``ADMISSION``, ``NO_DESC``, ``NO_BUFFER``) are accepted wherever the DUT counts them, as long as
 the totals reconcile. The model does not predict transmit watchdog timing, interrupt status other
 than ``VERIFY_FAIL``, ``TX_TS`` and ``FRER_LATENT``, the PTP clock (it follows samples of the time
@@ -422,7 +427,8 @@ sublayer's checker in every test that binds it, and ``unit-merge`` hits it with 
 
 The scheduled-traffic and timestamp tests set the PTP time first and give the model a sample of
 the time bus after every set or offset. Where they need preemption they set ``disableVerify``,
-because verification is the subject of the preemption tests. They take the model's latest start as 5 us after the
+because verification is the subject of the preemption tests, except ``top-fit_verify``, which
+needs a port that verifies. They take the model's latest start as 5 us after the
 moment the port could take a frame, which covers the 4 us start allowance of a spur, except
 ``top-cbs``, which runs on trunks only and takes 2 us. ``top-timestamps`` works out the exact
 PTP time of an instant on its own. It reads the bus in two successive cycles, whose step of 2 or
@@ -430,6 +436,15 @@ PTP time of an instant on its own. It reads the bus in two successive cycles, wh
 rising edge. The PHY models report the clock edge that sampled the SFD's last nibble or its only
 byte and move it to the medium by their own latency, which the test also writes into
 ``RX_PHY_LATENCY`` and ``TX_PHY_LATENCY``.
+
+A frame that the scheduler starts under its own rules must never overrun its gate. Every
+scheduled-traffic and preemption test (``top-gates``, ``top-gate_cases``, ``top-gate_spur``,
+``top-cbs``, ``top-fit_verify``, ``top-fit_preempt``, ``top-blocking`` and ``top-preempt_*``)
+therefore reads ``TX_OVERRUN`` of every line port once its traffic has drained and fails on any
+count, apart from the model's reconciliation of the counter. The one exception is the swap under
+a frame in ``top-gate_cases``, which must leave exactly one on trunk 12. ``top-gates`` puts
+every base time at least 400 us (spurs) or 40 us (trunks) after its change is written, so that
+no frame from before a change is still on the wire at its swap, where an overrun is allowed.
 
 ===========================  ==========================================================================================
 Test                         What it checks
@@ -517,7 +532,7 @@ Test                         What it checks
                              list holding its last states, pslverr while pending, the new list exactly at its base, the
                              admin half holding the old list); PTP steps back and forward (gates open at once, a pending
                              change dropped, the admin half restarted); a frame that fits no window, then ``QUEUE_MAX_SDU``
-                             and ``TX_MAX_SDU``; ``TX_OVERRUN`` by a swap under a frame; a gate closed only by an entry of
+                             and ``TX_MAX_SDU``; ``TX_OVERRUN`` by a swap under an express frame; a gate closed only by an entry of
                              40 or 72 ns, which no frame may run into; hold kept or released by a swap; on spur 0 a held
                              frame released by a swap to either kind of first entry
 ``top-gate_spur``            spur 0 with preemption active below class 7: a 1,522-byte preemptable frame against a 70 us
@@ -528,6 +543,18 @@ Test                         What it checks
                              class 1: the rate from first to last start within 1 % of the reserved rate (``cbs_class5_mbps``,
                              ``cbs_class4_mbps``); ``CBS_CREDIT`` polled to its high limit behind a class 1 frame and to its
                              low limit after a 1,522-byte frame; the credit still while the class's gate is closed
+``top-fit_verify``           trunk 12 verifying with no answer from the partner and no preemptable class, so every class
+                             takes the express path with the start allowance. Class 7 opens 10 us into each 20 us cycle
+                             for 20 byte times more than a 64-byte frame needs, and one such frame waits for each opening.
+                             The partner's verify, whose respond falls due, ends at one of 16 times from 200 ns before to
+                             250 ns after the opening, and then the switch's own verify is started by 16 enables from
+                             100 ns before to 275 ns after it. Every class 7 frame must start inside a window of its class
+                             and end before its close, and at least one respond and one verify must meet the class 7 frame
+                             back to back on the wire
+``top-fit_preempt``          trunk 12 with preemption active: a 1,000-byte class 0 frame in a window 30 byte times longer
+                             than its whole need, closed by a SetGateStates entry, and a class 7 frame that reaches the port
+                             about 3 us after the window opens. The class 7 frame must cut the class 0 frame, and no
+                             fragment of it may be on the wire at the close
 ``top-timestamps``           random PHY latencies with fractions on all 14 line ports, line clocks at random phase and up to
                              100 ppm off; receive timestamps of trapped frames from every port and transmit timestamps of
                              injected frames sent to every port (PTP frames of 82 to 118 bytes with a version 2 header, long
@@ -1280,6 +1307,35 @@ and drops it from 137.0 ns, and a reset release saves it up to 127.5 ns and drop
 130.0 ns, within the 10 ns the reset takes to end. ``top-cbs`` failed in that run too, and passes
 since the fix of the shaper window (see "Scheduled traffic and shapers").
 
+``top-fit_verify`` and ``top-fit_preempt`` drive the two waits that the fit check of the design
+leaves out (see "Scheduled traffic and shapers"), and are listed in ``dv/tests/known_issues.txt``
+until the design follows "Fit check and hold" of the interface specification. On the present
+design ``top-fit_preempt`` (seed 1, 127 us simulated) fails as it should. No hold rises ahead of
+the SetGateStates close, the continuation after the express frame is on the wire from 2,669 to
+9,030 ns after the window opened, against a close at 8,832 ns, ``TX_OVERRUN`` of trunk 12 is 1,
+and ``MM_HOLD`` is 0 where the model expects 2. A first version of ``top-fit_verify`` held two
+spurs with a 300-byte frame while the verify or respond fell due, and it passed on the present
+design. The control mPacket went first and the class 7 frame was held for the next window, so a
+verify or respond that is due before the frame is chosen never made it overrun. The test now
+sweeps the fall across the frame's way from its reader on trunk 12, and this version has not
+been run on the present design.
+
+Both tests pass (seed 1) on the design with the fit change, merged with this testbench for a
+trial run. ``top-fit_preempt`` simulated 129 us, and its class 0 frame came in four mPackets, the
+last ending 1,798 ns after the close. ``top-fit_verify`` simulated 977 us. A respond or verify due
+up to 20 ns before the opening went first and the class 7 frame took the next window, and from
+10 ns after the opening on the frame went first and the control mPacket followed it directly.
+Neither test counted ``TX_OVERRUN``, and the model reported no error. On the same trial build
+``top-gate_cases`` (3 ms simulated, 8.5 minutes), ``top-gate_spur`` (3 ms, 7.8 minutes) and
+``top-cbs`` (4 ms, 10 minutes) pass with the model's hold ahead of preemptable closes and the new
+``TX_OVERRUN`` checks. ``top-gates``, ``top-blocking`` and ``top-preempt_*`` were not run with
+these checks on either design.
+
+The reference model follows the new rule, so on the present design it also disagrees with every
+test in which a SetGateStates entry or a swap closes a preemptable class, because no hold rises
+ahead of such a close. These are ``top-gates``, ``top-gate_cases`` and ``top-gate_spur``, none of
+which was run on the present design with this model.
+
 Forwarding, buffers and streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1534,6 +1590,23 @@ Checkers and models
 * The Murphi models were not rerun after the RTL of the merge sublayer and FRER was written.
 * Metastability in the FIFO reset handshake is simulated only by a synchronizer model that
   resolves one edge late. The handshake has no Murphi model yet.
+* The reference model checks a preemptable frame that starts as hold falls only for having
+  fitted at some moment after it arrived or after the preemptable frame before it ended, because
+  the interface specification lets a frame chosen before hold rose wait behind express frames, a
+  verify or a respond. A frame that starts late for another reason passes that check.
+* The model allows an ``MM_HOLD`` count of 0 on a port whose merge sublayer was never enabled,
+  although every rise of hold counts. Hold now rises ahead of every close of a preemptable class,
+  so such a port can count rises that the model does not require.
+* The ``TX_OVERRUN`` check at the end of ``top-blocking`` and ``top-preempt_*`` can only catch a
+  count without a cause, because these tests run no gate list and no gate ever closes.
+* ``top-gates`` keeps every base time 400 us (spurs) or 40 us (trunks) after its change, which
+  covers the longest frame of its traffic cut by two express frames. A frame held back longer
+  than that would still be on the wire at a swap, where an overrun is allowed, and would fail the
+  test's check.
+* ``top-fit_verify`` requires a control mPacket to meet a class 7 frame back to back, which also
+  happens when the verify or respond fell due after the frame had started. On the design after
+  the fit change nothing therefore shows that an attempt fell inside the frame's way from its
+  reader, and only the failures on the design before the change show that the sweep reaches it.
 
 Coverage and CI
 ~~~~~~~~~~~~~~~
