@@ -137,6 +137,19 @@ proc unit_path {name} {
   return ""
 }
 
+# Shortest prefix that is a unit: the child of icn_switch that holds the instance
+proc top_unit_path {name} {
+  global unit_of
+  set parts [split [string map {\\ ""} $name] .]
+  for {set last 0} {$last < [llength $parts] - 1} {incr last} {
+    set path [join [lrange $parts 0 $last] .]
+    if {[dict exists $unit_of $path]} {
+      return $path
+    }
+  }
+  return ""
+}
+
 proc unit_name {path} {
   global unit_of
   if {$path eq ""} {
@@ -278,6 +291,82 @@ puts $file [format "%-22s %10s %12s" module endpoints "WNS (ps)"]
 foreach unit [lsort [dict keys $counts]] {
   lassign [dict get $counts $unit] count worst
   puts $file [format "%-22s %10d %12.1f" $unit $count $worst]
+}
+close $file
+
+# Cells, flops and area by unit
+# Every leaf cell is summed into its unit twice: once under the child of icn_switch that holds
+# it, and once under the innermost unit. The fanout buffers added above are left out.
+set area_of [dict create]
+set units [dict create]
+set inner [dict create]
+set macros [dict create]
+proc add_cell {table key area flop macro} {
+  upvar $table rows
+  if {![dict exists $rows $key]} {
+    dict set rows $key [list 0 0 0.0 0]
+  }
+  lassign [dict get $rows $key] cells flops total macros
+  dict set rows $key [list [incr cells] [expr {$flops + $flop}] [expr {$total + $area}] \
+                        [expr {$macros + $macro}]]
+}
+foreach cell [get_cells *] {
+  set name [get_full_name $cell]
+  if {[string match fanout_buf_* $name]} {
+    continue
+  }
+  set ref [get_property $cell ref_name]
+  if {![dict exists $area_of $ref]} {
+    dict set area_of $ref [get_property [lindex [get_lib_cells */$ref] 0] area]
+  }
+  set area [dict get $area_of $ref]
+  set flop [regexp {^(DFF|ASYNC_DFF|DHL|DLL|SDF)} $ref]
+  set macro [string match fake* $ref]
+  if {$macro} {
+    add_cell macros $ref $area 0 1
+  }
+  add_cell units [unit_name [top_unit_path $name]] $area $flop $macro
+  add_cell inner [unit_name [unit_path "$name/pin"]] $area $flop $macro
+}
+
+# Instances of each unit, counted from the unit map
+set instances [dict create]
+dict for {path unit} $unit_of {
+  dict incr instances $unit
+}
+dict set instances icn_switch 1
+
+proc write_area {file_name title rows} {
+  global instances
+  set file [open $file_name w]
+  puts $file $title
+  puts $file [format "%-24s %9s %10s %9s %12s %6s" unit instances cells flops "area um2" macros]
+  set sum [list 0 0 0.0 0]
+  set order {}
+  dict for {key row} $rows {
+    lappend order [list $key [lindex $row 2]]
+  }
+  foreach pair [lsort -real -decreasing -index 1 $order] {
+    set key [lindex $pair 0]
+    lassign [dict get $rows $key] cells flops area macros
+    set count [expr {[dict exists $instances $key] ? [dict get $instances $key] : "-"}]
+    puts $file [format "%-24s %9s %10d %9d %12.1f %6d" $key $count $cells $flops $area $macros]
+    lassign $sum total_cells total_flops total_area total_macros
+    set sum [list [expr {$total_cells + $cells}] [expr {$total_flops + $flops}] \
+               [expr {$total_area + $area}] [expr {$total_macros + $macros}]]
+  }
+  puts $file [format "%-24s %9s %10d %9d %12.1f %6d" total "" {*}$sum]
+  close $file
+}
+write_area $reports/area_by_unit.txt \
+  "Cells by unit, every instance summed, macros included" $units
+write_area $reports/area_by_module.txt \
+  "Cells by innermost unit, every instance summed, macros included" $inner
+
+set file [open $reports/macros.txt w]
+puts $file [format "%-24s %6s %12s" macro count "area um2"]
+dict for {ref row} $macros {
+  puts $file [format "%-24s %6d %12.1f" $ref [lindex $row 0] [lindex $row 2]]
 }
 close $file
 

@@ -30,7 +30,10 @@ flow-home:
 
 # Full-size synthesis, then static timing at the slow corner
 define syn_sta
-	cd $(SYN_BUILD) && ICN_NETLIST=results/asap7/icn_switch_full/base/1_2_yosys.v \
+	cd $(SYN_BUILD) && ICN_NETLIST_IN=results/asap7/icn_switch_full/base/1_2_yosys.v \
+	    ICN_NETLIST_OUT=flat.v TMPDIR=/tmp $(YOSYS) -q -l flatten.log -c src/syn/flatten.tcl \
+	    > /dev/null || (tail -20 $(SYN_BUILD)/flatten.log; exit 1)
+	cd $(SYN_BUILD) && ICN_NETLIST=flat.v \
 	    ICN_RTLIL=results/asap7/icn_switch_full/base/1_1_yosys_canonicalize.rtlil \
 	    ICN_SDC=src/syn/constraint.sdc ICN_REPORTS=sta \
 	    $(STA) -no_splash -exit src/syn/sta.tcl > sta.log 2>&1 \
