@@ -729,6 +729,163 @@ The same properties are written as concurrent assertions in ``icn_reassembly_sva
 ``unit-reassembly``. Whether a pending count overflows depends on traffic rates, so it is checked
 in simulation only.
 
+Clock-crossing FIFO
+~~~~~~~~~~~~~~~~~~~
+
+``cdc_fifo.sby`` checks ``icn_cdc_fifo`` at ``PTR_W`` 2 (four entries) in the multiclock mode of
+Yosys. Both clocks, both raw resets, both flushes, the push and pop enables and the data are free
+inputs sampled at every step of the global formal clock. A clock edge is a step where its clock
+is high after a low step, so either half can stall or run any number of edges ahead of the
+other, and a reset can be asserted or released at any step, inside the reset handshake too and
+between two edges of its own clock. A flop takes the value its input had in the step before its
+edge. Both raw resets are asserted in the first step and are free after it. Entries are one bit
+wide. That is enough, because the harness chooses the data of every entry and can always give
+the entry it follows a value that the others do not have.
+
+Each ``icn_sync`` is modelled as it is, two flops in the destination clock. The model has no
+metastability beyond that flop delay: a synchronizer bit never resolves late, so the multi-bit
+crossings arrive whole. The faults below already occur under this model.
+
+The harness counts the entries queued since both halves were last in reset at the same time,
+and follows one entry of its own choice from its push to its pop. Such an overlap drops every
+queued entry, which covers the entries the write half pushes before it has seen a reset of the
+read half. The properties, with these names in the harness:
+
+==================  =============================================================================
+Property            Statement
+==================  =============================================================================
+``a_visible``       a pop finds at least one queued entry, so no entry is read before it was written
+``a_no_overfill``   no more than four entries are ever queued
+``a_order``         the entry followed is popped with its own data after exactly the entries
+                    queued ahead of it, so none is lost, duplicated or reordered between resets
+``a_*_raw_reset``   a half is in reset in every step its raw reset is low
+``a_*_episode``     a half that enters reset leaves it only after both halves were in reset at
+                    the same time
+``a_*_cleared``     a half leaves reset with its binary and gray pointers at zero
+``a_no_stall``      the halves never reach a state that neither leaves without a new reset or
+                    flush: the read half in ``RD_ACK`` with a nonzero write pointer in both its
+                    synchronizer stages, and the write half running with a nonzero pointer while
+                    both stages of its synchronizers show ``RD_ACK`` and a read pointer of zero
+==================  =============================================================================
+
+The ``prove`` task fails. The ``short`` task gives the shortest counterexample, 50 steps with
+the flushes held low:
+
+#. Both halves come out of the power-up reset. The write half waits in ``WR_PING`` from step 12,
+   and the read half acknowledges at step 15 and echoes the ping at step 19.
+#. At step 22 the read reset is asserted for one step, between two read clock edges.
+#. The write half still holds the read half's old echo and ``RD_ACK`` in its synchronizers. It
+   takes them, releases at step 30, then sees ``RD_REQ`` and starts a new episode at step 32,
+   so its assert bit was low for one write clock cycle.
+#. The read half sees that release and leaves reset at step 41. The write half's new ping equals
+   the old one, so the read half's echo of the old ping ends the new ``WR_PING``, and the write
+   half releases again on the stale ``RD_ACK`` and runs from step 46.
+#. The read half then sees the new episode's assert and enters reset again at step 46 while the
+   write half runs. It leaves at step 50 without the write half having been in reset since
+   (``a_rd_episode``), as the write half pushes its first entry.
+
+We expected the read reset to take both halves through one whole episode and leave both running
+with cleared pointers. If the read half meets a nonzero write pointer while it waits in
+``RD_ACK`` in that last window, it waits for ever, because the write half starts an episode only
+on ``RD_REQ`` or a flush, and it sees ``RD_ACK``. The ``stall`` task reaches that state after
+the same single read reset at step 22, with the flushes held low: the write half runs from step
+49 and pushes at step 51, and at step 54 the read half waits in ``RD_ACK`` with a write pointer
+of 1 in both its synchronizer stages. From there the FIFO passes no entry until the next reset
+or flush. With flushes free, abc pdr also reaches a pop of an entry pushed before both halves
+were in reset (``a_visible``, 64 steps), a fifth queued entry (``a_no_overfill``, 81 steps) and
+a wrong entry popped (``a_order``, 88 steps). With the flushes held low, abc pdr finds the
+failures of ``a_visible``, ``a_no_overfill`` and ``a_order`` as well.
+
+The ``normal`` task adds one assumption: a reset or flush of either half starts only while both
+halves run. It may then last any number of steps and end at any step. Under it every property
+above is proved, so the faults need a reset or flush that starts during an episode. Most of the
+time goes into ``a_visible``, ``a_no_overfill`` and ``a_order``. The task took 155 to 285
+seconds over four runs on the shared machine, too close to the five-minute limit, so it is not in
+``make formal`` and is run on its own. Proving those three in a task of their own was not
+faster. The
+``cover`` task, without that assumption, reaches within 80 steps a full FIFO, a followed entry
+popped behind three others, a push dropped while the read half is in reset, a reset of either
+half shorter than its clock cycle followed by a checked pop, and a raw reset of either half
+inside the other half's handshake followed by a checked pop.
+
+Arbiters
+~~~~~~~~
+
+``arb_rr.sby`` checks ``icn_arb_rr`` with free requests and advance, and ``bqm_pick.sby`` checks
+``icn_bqm_pick`` with free requests, enable and hold. ``icn_fe`` fixes its writers at 29, so
+``fe_arb.sby`` checks a copy of its stage A around an ``icn_arb_rr`` at 3 and 4 writers, with
+the move of the stage's frame left free because it depends on the queues and the frame info port
+behind it. Writers hold an event until it is taken. The bounds count grants to other clients
+while a client keeps its request, because the advance, the move out of stage A, a low enable or
+hold can each hold off every grant for as long as they last.
+
+==================  ==========================================================================
+Unit                Bound
+==================  ==========================================================================
+``icn_arb_rr``      a requester sees at most N - 1 grants taken by others before its own
+``icn_fe`` stage A  a writer sees at most N - 1 events of other writers taken before its own
+``icn_bqm_pick``    a client sees at most N grants to other clients before its own at 3 and 4
+                    clients, and at most 6 at 5 clients. It is granted within 2N - 2 open
+                    cycles (enable high and hold low), its grant included, as long as no
+                    client withdraws a request that was not granted.
+==================  ==========================================================================
+
+A cover reaches each bound, so none is loose. The pick's bound in cycles needs its condition.
+When a picked client drops its request, the pick gives no grant and moves on, and clients that
+keep doing so can hold the pick away from a waiting client for ever, with no grant to anyone.
+The pick's bound in grants is the round-robin bound of N only up to 4 clients. Its pointer moves
+past the client served, and a pick made under the previous pointer can move it back. At 5
+clients a waiting client can see 6 grants to others (``fair5``): client 0 requests from cycle 3
+with enable high and hold low, and sees grants to clients 2, 1, 3, 2, 3 and 4 before its own,
+because the grant to client 1, picked while the pointer was below it, moves the pointer back
+below client 2. The same harness at 6 clients finds 8, which suggests 2N - 4 from 4 clients
+on.
+
+Results
+~~~~~~~
+
+The run times are wall times on the shared machine at a load average of 10 to 14, from one
+``make formal JOBS=2`` (72 seconds in all) and from the tasks run on their own. A task proves or
+reaches all of its properties in one run.
+
+===========================================  ============  ============  =========  ======  =======
+Properties                                   Task          Engine        Depth      Time    Result
+===========================================  ============  ============  =========  ======  =======
+FIFO, the table above                        ``prove``     abc pdr       unbounded  6 s     fails
+FIFO, resets and flushes start while both    ``normal``    abc pdr       unbounded  213 s   proved
+halves run
+FIFO, shortest counterexample                ``short``     smtbmc yices  51         19 s    fails
+FIFO, the stall state of ``a_no_stall``      ``stall``     smtbmc yices  60         23 s    reached
+FIFO covers                                  ``cover``     smtbmc yices  80         36 s    reached
+``icn_arb_rr``: one-hot grant, only to a     ``prove3``,   abc pdr       unbounded  1 s     proved
+requester, its index, wait of N - 1 grants   ``prove4``
+``icn_arb_rr``, cover of the wait            ``cover``     smtbmc yices  12         1 s     reached
+stage A: one event taken, only a valid       ``prove3``,   abc pdr       unbounded  1 s     proved
+one, wait of N - 1 events                    ``prove4``
+stage A, cover of the wait                   ``cover``     smtbmc yices  12         1 s     reached
+``icn_bqm_pick``: one-hot pick and grant,    ``prove3``,   abc pdr       unbounded  1 s     proved
+only to a requester, only when open, not     ``prove4``,
+twice in a row, wait in grants and in open   ``prove5``
+cycles
+``icn_bqm_pick``, wait of N grants at 5      ``fair5``     abc pdr       unbounded  1 s     fails
+``icn_bqm_pick``, covers of both waits       ``cover``     smtbmc yices  20         1 s     reached
+===========================================  ============  ============  =========  ======  =======
+
+``make formal`` stops at the first task that fails, which is the FIFO's ``prove`` task, so
+``fair5`` was run on its own with ``sby``, like ``normal``, ``short`` and ``stall``, which are
+not in ``make formal``.
+
+Every property is written again as a concurrent assertion in the bound checker of its unit:
+``icn_cdc_fifo_order_sva`` in ``icn_cdc_fifo_sva.sv`` (``a_cdc_*``), ``icn_arb_rr_sva.sv``
+(``a_arb_*``), ``icn_bqm_pick_sva.sv`` and, for all 29 writers, ``a_ev_wait`` in
+``icn_fe_sva.sv``. The raw reset properties of the FIFO were there already
+(``wr_in_reset_on_raw_reset``, ``rd_in_reset_on_raw_reset``). All of them run and pass in
+``unit-cdc_fifo``, ``unit-common``, ``unit-bqm_pick``, ``unit-bqm`` and ``unit-fe`` on seed 1.
+``tb_top`` binds them too and elaborates with them, but no top-level test has run with them yet.
+In simulation the FIFO's scoreboard holds every queued entry rather than one. The pick's checker
+keeps the bound of N grants at every size, so it fails on traffic like that of ``fair5``, which
+the unit tests do not send.
+
 Planted faults
 --------------
 
@@ -1008,15 +1165,30 @@ and drops it from 137.0 ns, and a reset release saves it up to 127.5 ns and drop
 130.0 ns, within the 10 ns the reset takes to end. ``top-cbs`` failed in that run too, and passes
 since the fix of the shaper window (see "Scheduled traffic and shapers").
 
+``make formal`` now fails, at the ``prove`` task of the clock-crossing FIFO (see "Formal"). A
+read reset shorter than a read clock cycle, asserted while the write half waits in ``WR_PING``
+after the read half has acknowledged, lets the write half release twice on the old contents of
+its synchronizers. The halves can then end with the write half running while the read half waits
+in ``RD_ACK`` for a write pointer of zero that never comes, so the FIFO passes nothing until the
+next reset or flush. Entries can also be popped from before both halves were in reset, and a
+fifth entry can be queued. The unit and top-level tests do not reach these states, and the
+concurrent assertions that would catch them pass there. The ``fair5`` task of the buffer
+manager's pick fails too and is not reached by ``make formal``. The checkers added with these
+proofs have run in the unit tests but not yet in a top-level test.
+
 Forwarding, buffers and streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * The allocation, link and frame-info picks of the buffer manager and the release and dequeue
   picks of its queue manager keep a pick until it is granted. Their bound check allows a waiting
   client at most N grants to the other clients, so it bounds the share but not the wait in cycles,
-  which depends on how often hold comes. No cycle bound is documented for these picks. The storm
-  of ``unit-bqm`` never holds a pick often enough to starve a client, so the starvation is shown
-  by ``unit-bqm_pick`` and not by ``unit-bqm``.
+  which depends on how often hold comes. The storm of ``unit-bqm`` never holds a pick often enough
+  to starve a client, so the starvation is shown by ``unit-bqm_pick`` and not by ``unit-bqm``.
+* The bound of N grants does not hold for ``icn_bqm_pick`` from 5 clients on. A pick made under
+  the previous pointer can move the pointer back, and the formal proof finds 6 grants to others
+  at 5 clients and 8 at 6 (see "Formal"), against N - 1 for a plain round robin. The picks of the
+  buffer manager have 29 to 58 clients, where no bound is proved. The wait in open cycles, proved
+  as 2N - 2 up to 5 clients, holds only while no client withdraws a request that was not granted.
 * A dequeue pick whose queue is busy waits for it (three cycles at most) rather than giving way to
   another reader.
 * A frame of a stream adds 4 to 7 cycles to the frame-end decision stage, and a frame that waits
@@ -1171,7 +1343,8 @@ Checkers and models
   so it never meets this case.
 * The Murphi models were not rerun after the RTL of the merge sublayer and FRER was written.
 * Metastability in the FIFO reset handshake is simulated only by a synchronizer model that
-  resolves one edge late. The handshake has no Murphi model yet.
+  resolves one edge late. The formal model of the FIFO has no metastability beyond the
+  synchronizer flops, and its faults occur without it.
 
 Coverage and CI
 ~~~~~~~~~~~~~~~

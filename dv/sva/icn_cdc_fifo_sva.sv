@@ -289,3 +289,171 @@ bind icn_cdc_fifo icn_cdc_fifo_cover u_cover (
     .rd_clk  (rd_clk),
     .rd_rst_n(rd_rst_n)
 );
+
+// Order, visibility and reset episodes of icn_cdc_fifo, the same properties as its formal proof
+module icn_cdc_fifo_order_sva #(
+    parameter int WIDTH = 6,
+    parameter int PTR_W = 3
+) (
+    input logic             wr_clk,
+    input logic             wr_en,
+    input logic [WIDTH-1:0] wr_data,
+    input logic             wr_full,
+    input logic             wr_in_reset,
+    input logic             rd_clk,
+    input logic             rd_en,
+    input logic [WIDTH-1:0] rd_data,
+    input logic             rd_empty,
+    input logic             rd_in_reset,
+    input logic [      2:0] wr_state_q,
+    input logic [      2:0] wr_state_next,
+    input logic [  PTR_W:0] wr_ptr_bin_q,
+    input logic [  PTR_W:0] wr_ptr_gray_q,
+    input logic [      1:0] wr_rd_state_sync,
+    input logic [      1:0] wr_rd_state_stage,
+    input logic [  PTR_W:0] wr_rd_gray_sync,
+    input logic [  PTR_W:0] wr_rd_gray_stage,
+    input logic [      1:0] rd_state_q,
+    input logic [  PTR_W:0] rd_ptr_bin_q,
+    input logic [  PTR_W:0] rd_ptr_gray_q,
+    input logic             rd_wr_assert_sync,
+    input logic             rd_flush,
+    input logic [  PTR_W:0] rd_wr_gray_sync,
+    input logic [  PTR_W:0] rd_wr_gray_stage
+);
+
+  localparam int DEPTH = 1 << PTR_W;
+  localparam int RING = 4 * DEPTH;
+
+  localparam logic [2:0] WR_RELEASE = 3'd3;
+  localparam logic [2:0] WR_RUN = 3'd4;
+  localparam logic [1:0] RD_ACK = 2'b11;
+
+  wire push = wr_en && !wr_full;
+  wire pop = rd_en && !rd_empty;
+  wire overlap = wr_in_reset && rd_in_reset;
+  wire wr_leaving = (wr_state_q == WR_RELEASE) && (wr_state_next == WR_RUN);
+  wire rd_leaving = (rd_state_q == RD_ACK) && !rd_wr_assert_sync && !rd_flush &&
+                    (rd_wr_gray_sync == '0);
+
+  // Scoreboard of the entries pushed since both halves were last in reset together. Each
+  // counter has one writer, and an overlap drops what is still queued.
+  bit               live = 1'b0;
+  int               pushed_q = 0;
+  int               popped_q = 0;
+  int               dropped = 0;
+  logic [WIDTH-1:0] ring_q     [RING];
+
+  int               head;
+  int               queued;
+  logic [WIDTH-1:0] head_data;
+
+  assign head      = popped_q + dropped;
+  assign queued    = pushed_q - head;
+  assign head_data = ring_q[head%RING];
+
+  // Reset episodes: a half that enters reset must meet the other half in reset before it leaves
+  bit               wr_unmet = 1'b0;
+  bit               rd_unmet = 1'b0;
+
+  always @(posedge wr_clk or posedge rd_clk or wr_in_reset or rd_in_reset) begin
+    if (overlap) begin
+      live     = 1'b1;
+      dropped  = pushed_q - popped_q;
+      wr_unmet = 1'b0;
+      rd_unmet = 1'b0;
+    end
+  end
+
+  always @(posedge wr_in_reset) if (!rd_in_reset) wr_unmet = 1'b1;
+  always @(posedge rd_in_reset) if (!wr_in_reset) rd_unmet = 1'b1;
+
+  always @(posedge wr_clk) begin
+    if (live && push) begin
+      ring_q[pushed_q%RING] <= wr_data;
+      pushed_q <= pushed_q + 1;
+    end
+  end
+
+  always @(posedge rd_clk) if (live && pop) popped_q <= popped_q + 1;
+
+  // Entries leave in order, none before it was written, and never more than DEPTH are queued
+  a_cdc_visible :
+  assert property (@(posedge rd_clk) disable iff (!live) pop |-> queued > 0);
+
+  a_cdc_order :
+  assert property (@(posedge rd_clk) disable iff (!live) pop && queued > 0 |-> rd_data == head_data)
+  else $error("popped %h, expected %h", rd_data, head_data);
+
+  a_cdc_no_overfill :
+  assert property (@(posedge wr_clk) disable iff (!live) push |-> queued < DEPTH);
+
+  // Each half leaves a reset episode only after meeting the other, with its pointers cleared
+  a_cdc_wr_episode :
+  assert property (@(posedge wr_clk) disable iff (!live) wr_leaving |-> !wr_unmet);
+
+  a_cdc_rd_episode :
+  assert property (@(posedge rd_clk) disable iff (!live) rd_leaving |-> !rd_unmet);
+
+  a_cdc_wr_cleared :
+  assert property (@(posedge wr_clk) disable iff (!live)
+      wr_leaving |=> wr_ptr_bin_q == '0 && wr_ptr_gray_q == '0);
+
+  a_cdc_rd_cleared :
+  assert property (@(posedge rd_clk) disable iff (!live)
+      rd_leaving |=> rd_ptr_bin_q == '0 && rd_ptr_gray_q == '0);
+
+  // Neither half can move again without a reset or flush. The read half waits in RD_ACK for a
+  // write pointer of zero, and every stage on its way holds one that is not zero. The write half
+  // runs, sees RD_ACK and a read pointer of zero in both stages of its synchronizers, so it can
+  // fill the FIFO but never bring its pointer back to zero.
+  wire stall_rd = rd_state_q == RD_ACK && rd_ptr_gray_q == '0 && rd_wr_gray_sync != '0 &&
+                  rd_wr_gray_stage != '0;
+
+  a_cdc_no_stall :
+  assert property (@(posedge wr_clk) disable iff (!live)
+      wr_state_q == WR_RUN && wr_ptr_gray_q != '0 && wr_rd_state_sync == RD_ACK &&
+      wr_rd_state_stage == RD_ACK && wr_rd_gray_sync == '0 && wr_rd_gray_stage == '0 |->
+      !stall_rd);
+
+  c_cdc_pop_checked :
+  cover property (@(posedge rd_clk) disable iff (!live) pop && queued > 0);
+  c_cdc_queue_full :
+  cover property (@(posedge wr_clk) disable iff (!live) queued == DEPTH);
+  c_cdc_wr_leaves :
+  cover property (@(posedge wr_clk) disable iff (!live) wr_leaving);
+  c_cdc_rd_leaves :
+  cover property (@(posedge rd_clk) disable iff (!live) rd_leaving);
+
+endmodule
+
+bind icn_cdc_fifo icn_cdc_fifo_order_sva #(
+    .WIDTH(WIDTH),
+    .PTR_W(PTR_W)
+) u_icn_cdc_fifo_order_sva (
+    .wr_clk           (wr_clk),
+    .wr_en            (wr_en),
+    .wr_data          (wr_data),
+    .wr_full          (wr_full),
+    .wr_in_reset      (wr_in_reset),
+    .rd_clk           (rd_clk),
+    .rd_en            (rd_en),
+    .rd_data          (rd_data),
+    .rd_empty         (rd_empty),
+    .rd_in_reset      (rd_in_reset),
+    .wr_state_q       (wr_state_q),
+    .wr_state_next    (wr_state_next),
+    .wr_ptr_bin_q     (wr_ptr_bin_q),
+    .wr_ptr_gray_q    (wr_ptr_gray_q),
+    .wr_rd_state_sync (wr_rd_state_sync),
+    .wr_rd_state_stage(u_wr_ctl_sync.sync_stage_q[0][2:1]),
+    .wr_rd_gray_sync  (wr_rd_gray_sync),
+    .wr_rd_gray_stage (u_wr_ptr_sync.sync_stage_q[0]),
+    .rd_state_q       (rd_state_q),
+    .rd_ptr_bin_q     (rd_ptr_bin_q),
+    .rd_ptr_gray_q    (rd_ptr_gray_q),
+    .rd_wr_assert_sync(rd_wr_assert_sync),
+    .rd_flush         (rd_flush),
+    .rd_wr_gray_sync  (rd_wr_gray_sync),
+    .rd_wr_gray_stage (u_rd_ptr_sync.sync_stage_q[0])
+);

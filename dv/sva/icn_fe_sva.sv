@@ -94,6 +94,30 @@ module icn_fe_sva (
   a_hdr_room :
   assert property (fi_rvalid |-> fe_hq_in_ready);
 
+  // A writer that keeps its event sees at most 28 events of other writers taken before its own
+  int ev_passed_q[29];
+  logic [28:0] ev_taken_late;
+
+  wire [28:0] ev_taken = ev_valid & ev_ready;
+
+  for (genvar writer = 0; writer < 29; writer++) begin : g_writer
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) ev_passed_q[writer] <= 0;
+      else if (!ev_valid[writer] || ev_taken[writer]) ev_passed_q[writer] <= 0;
+      else if (ev_taken != 29'd0) ev_passed_q[writer] <= ev_passed_q[writer] + 1;
+    end
+
+    a_ev_wait :
+    assert property (ev_valid[writer] && ev_passed_q[writer] == 28 && ev_taken != 29'd0 |->
+        ev_taken[writer])
+    else $error("writer %0d passed over %0d times", writer, ev_passed_q[writer] + 1);
+
+    assign ev_taken_late[writer] = ev_taken[writer] && ev_passed_q[writer] != 0;
+  end
+
+  c_ev_taken_late :
+  cover property (ev_taken_late != 29'd0);
+
 endmodule
 
 bind icn_fe icn_fe_sva u_fe_sva (

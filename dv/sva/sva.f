@@ -30,3 +30,4 @@ dv/sva/icn_frer_regs_sva.sv
 dv/sva/icn_mac_merge_sva.sv
 dv/sva/icn_qci_sva.sv
 dv/sva/icn_qci_gate_sva.sv
+dv/sva/icn_arb_rr_sva.sv

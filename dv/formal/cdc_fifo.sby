@@ -1,0 +1,46 @@
+# Clock-crossing FIFO at PTR_W 2 with free clocks, resets and flushes on the global formal clock.
+# The prove and normal tasks are unbounded, by abc pdr. The normal task lets a reset or flush
+# start only while both halves run. With the flushes held low, the short task repeats the
+# shortest counterexample of prove, 50 steps, and the stall task reaches the state that
+# a_no_stall forbids. The cover task searches 80 steps.
+
+[tasks]
+prove
+normal
+short
+stall
+cover
+
+[options]
+multiclock on
+prove: mode prove
+normal: mode prove
+short: mode bmc
+short: depth 51
+stall: mode cover
+stall: depth 60
+cover: mode cover
+cover: depth 80
+
+[engines]
+prove: abc pdr
+normal: abc pdr
+short: smtbmc yices
+stall: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_verilog -formal formal_step.v
+prove: read_slang --top formal_cdc_fifo icn_sync.v icn_reset_sync.v icn_cdc_fifo.v formal_cdc_fifo.sv
+normal: read_slang -G NORMAL=1 --top formal_cdc_fifo icn_sync.v icn_reset_sync.v icn_cdc_fifo.v formal_cdc_fifo.sv
+short: read_slang -G FLUSH=0 --top formal_cdc_fifo icn_sync.v icn_reset_sync.v icn_cdc_fifo.v formal_cdc_fifo.sv
+stall: read_slang -G FLUSH=0 -G STALL=1 --top formal_cdc_fifo icn_sync.v icn_reset_sync.v icn_cdc_fifo.v formal_cdc_fifo.sv
+cover: read_slang --top formal_cdc_fifo icn_sync.v icn_reset_sync.v icn_cdc_fifo.v formal_cdc_fifo.sv
+prep -top formal_cdc_fifo
+
+[files]
+rtl/common/icn_sync.v
+rtl/common/icn_reset_sync.v
+rtl/common/icn_cdc_fifo.v
+dv/formal/formal_step.v
+dv/formal/formal_cdc_fifo.sv
