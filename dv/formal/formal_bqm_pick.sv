@@ -2,8 +2,8 @@
 
 module formal_bqm_pick #(
     parameter int N      = 4,
-    parameter int GRANTS = N,
-    parameter int CYCLES = 2 * N - 2
+    parameter int GRANTS = N - 1,
+    parameter int CYCLES = N + 1
 ) (
     input logic         clk,
     input logic         enable,

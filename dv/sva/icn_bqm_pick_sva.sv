@@ -15,11 +15,8 @@ module icn_bqm_pick_wait_sva #(
   endclocking
   default disable iff (!rst_n);
 
-  // A client that keeps its request sees at most BOUND grants to other clients before its
-  // own. A plain round robin would give N - 1. The pointer moves past the client served, and a
-  // pick made under the previous pointer can move it back, so one more is allowed here. The
-  // formal proof of icn_bqm_pick finds 6 at 5 clients and 8 at 6, which this check does not
-  // allow.
+  // A client that keeps its request sees at most BOUND grants to other clients before its own.
+  // The registered pick is bound with N - 1, the queue manager's picks with the default N.
   int passed_q[N];
 
   for (genvar client = 0; client < N; client++) begin : g_client
@@ -43,7 +40,7 @@ endmodule
 
 module icn_bqm_pick_sva #(
     parameter int N      = 4,
-    parameter int CYCLES = 2 * N - 2
+    parameter int CYCLES = N + 1
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -103,7 +100,8 @@ module icn_bqm_pick_sva #(
 endmodule
 
 bind icn_bqm_pick icn_bqm_pick_wait_sva #(
-    .N(N)
+    .N    (N),
+    .BOUND(N - 1)
 ) u_wait_sva (
     .clk  (clk),
     .rst_n(rst_n),

@@ -1,4 +1,3 @@
-rtl/bqm/icn_bqm_rr.v
 rtl/bqm/icn_bqm_pick.v
 dv/sva/icn_bqm_pick_sva.sv
 dv/unit/bqm_pick/tb_bqm_pick.sv

@@ -87,7 +87,7 @@ module tb_bqm_pick;
       $display("%s: client %0d granted %0d of %0d, at most %0d other grants while it waited",
                name, i, grants[i], total, wait_max[i]);
       if (grants[i] * 2 * clients < total) fail($sformatf("%s: client %0d starved", name, i));
-      if (wait_max[i] > clients) fail($sformatf("%s: client %0d passed over too often", name, i));
+      if (wait_max[i] > clients - 1) fail($sformatf("%s: client %0d passed over too often", name, i));
     end
   endtask
 
