@@ -1,14 +1,13 @@
 # Clock-crossing FIFO at PTR_W 2 with free clocks, resets and flushes on the global formal clock.
 # The prove and normal tasks are unbounded, by abc pdr. The normal task lets a reset or flush
-# start only while both halves run. With the flushes held low, the short task repeats the
-# shortest counterexample of prove, 50 steps, and the stall task reaches the state that
-# a_no_stall forbids. The cover task searches 80 steps.
+# start only while both halves run. With the flushes held low, the short task checks to the depth
+# of the counterexample the earlier handshake had.
+# The cover task searches 80 steps.
 
 [tasks]
 prove
 normal
 short
-stall
 cover
 
 [options]
@@ -17,8 +16,6 @@ prove: mode prove
 normal: mode prove
 short: mode bmc
 short: depth 51
-stall: mode cover
-stall: depth 60
 cover: mode cover
 cover: depth 80
 
@@ -26,7 +23,6 @@ cover: depth 80
 prove: abc pdr
 normal: abc pdr
 short: smtbmc yices
-stall: smtbmc yices
 cover: smtbmc yices
 
 [script]
@@ -34,7 +30,6 @@ read_verilog -formal formal_step.v
 prove: read_slang --top formal_cdc_fifo icn_sync.v icn_reset_sync.v icn_cdc_fifo.v formal_cdc_fifo.sv
 normal: read_slang -G NORMAL=1 --top formal_cdc_fifo icn_sync.v icn_reset_sync.v icn_cdc_fifo.v formal_cdc_fifo.sv
 short: read_slang -G FLUSH=0 --top formal_cdc_fifo icn_sync.v icn_reset_sync.v icn_cdc_fifo.v formal_cdc_fifo.sv
-stall: read_slang -G FLUSH=0 -G STALL=1 --top formal_cdc_fifo icn_sync.v icn_reset_sync.v icn_cdc_fifo.v formal_cdc_fifo.sv
 cover: read_slang --top formal_cdc_fifo icn_sync.v icn_reset_sync.v icn_cdc_fifo.v formal_cdc_fifo.sv
 prep -top formal_cdc_fifo
 

@@ -4,8 +4,7 @@ module formal_cdc_fifo #(
     parameter int WIDTH = 1,
     parameter int PTR_W = 2,
     parameter bit FLUSH = 1,
-    parameter bit NORMAL = 0,
-    parameter bit STALL = 0
+    parameter bit NORMAL = 0
 ) (
     input logic             wr_clk,
     input logic             wr_rst_n,
@@ -218,20 +217,16 @@ module formal_cdc_fifo #(
     end
   end
 
-  // With STALL, the one cover is the state of a_no_stall, to show it is reachable
-  if (STALL) begin : g_stall
-    always_comb if (now.started) c_stall : cover (stall_rd && stall_wr);
-  end else begin : g_cover
-    always_comb begin
-      if (now.started) begin
-        c_full : cover (now.queued == CNT_W'(DEPTH) && !overlap);
-        c_checked_deep : cover (now.checked && now.deep);
-        c_discarded : cover (push && rd_in_reset && !wr_in_reset);
-        c_wr_short_reset : cover (now.wr_short);
-        c_rd_short_reset : cover (now.rd_short);
-        c_rd_reset_in_handshake : cover (now.rd_reset_in_handshake && tracked_pop);
-        c_wr_reset_in_handshake : cover (now.wr_reset_in_handshake && tracked_pop);
-      end
+  // Covers
+  always_comb begin
+    if (now.started) begin
+      c_full : cover (now.queued == CNT_W'(DEPTH) && !overlap);
+      c_checked_deep : cover (now.checked && now.deep);
+      c_discarded : cover (push && rd_in_reset && !wr_in_reset);
+      c_wr_short_reset : cover (now.wr_short);
+      c_rd_short_reset : cover (now.rd_short);
+      c_rd_reset_in_handshake : cover (now.rd_reset_in_handshake && tracked_pop);
+      c_wr_reset_in_handshake : cover (now.wr_reset_in_handshake && tracked_pop);
     end
   end
 

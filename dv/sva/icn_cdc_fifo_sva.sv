@@ -23,17 +23,19 @@ module icn_cdc_fifo_sva #(
     input logic [    2:0] wr_state_q,
     input logic [    2:0] wr_state_next,
     input logic           wr_assert_q,
-    input logic           wr_ping_q,
+    input logic           wr_token_q,
     input logic [PTR_W:0] wr_ptr_bin_q,
     input logic [PTR_W:0] wr_ptr_gray_q,
     input logic [    1:0] wr_rd_state_sync,
-    input logic           wr_rd_echo_sync,
+    input logic           wr_rd_token_sync,
     input logic [PTR_W:0] wr_rd_gray_sync,
     input logic [PTR_W:0] wr_fill,
     input logic [    1:0] rd_state_q,
     input logic [PTR_W:0] rd_ptr_bin_q,
     input logic [PTR_W:0] rd_ptr_gray_q,
+    input logic           rd_token_q,
     input logic           rd_wr_assert_sync,
+    input logic           rd_wr_token_sync,
     input logic [PTR_W:0] rd_wr_gray_sync,
     input logic [PTR_W:0] rd_fill,
     input logic           wr_vis_valid,
@@ -46,7 +48,6 @@ module icn_cdc_fifo_sva #(
 
   // States, as in icn_cdc_fifo
   localparam logic [2:0] WR_SETTLE = 3'd0;
-  localparam logic [2:0] WR_PING = 3'd1;
   localparam logic [2:0] WR_ACK = 3'd2;
   localparam logic [2:0] WR_RELEASE = 3'd3;
   localparam logic [2:0] WR_RUN = 3'd4;
@@ -65,7 +66,8 @@ module icn_cdc_fifo_sva #(
   wire wr_push = wr_en && !wr_full;
   wire rd_pop = rd_en && !rd_empty;
   wire wr_leaving = (wr_state_q == WR_RELEASE) && (wr_state_next == WR_RUN);
-  wire rd_leaving = (rd_state_q == RD_ACK) && !rd_wr_assert_sync && !rd_flush && (rd_wr_gray_sync == '0);
+  wire rd_leaving = (rd_state_q == RD_ACK) && !rd_wr_assert_sync && !rd_flush &&
+      (rd_wr_token_sync == rd_token_q) && (rd_wr_gray_sync == '0);
 
   // Write half
   wr_in_reset_on_raw_reset :
@@ -84,13 +86,13 @@ module icn_cdc_fifo_sva #(
   assert property (@(posedge wr_clk) disable iff (!wr_started)
       wr_assert_q == (wr_state_q != WR_RELEASE && wr_state_q != WR_RUN));
 
-  // the ping moves only as the settle step ends, and the acknowledge is taken only after it
-  wr_ping_moves_after_settle :
+  // the token moves only as the settle step ends, and only an acknowledge of it releases
+  wr_token_moves_after_settle :
   assert property (@(posedge wr_clk) disable iff (!wr_started || !wr_rst_sync_n) $changed(
-      wr_ping_q
+      wr_token_q
   ) |-> $past(
       wr_state_q
-  ) == WR_SETTLE && wr_state_q == WR_PING);
+  ) == WR_SETTLE && wr_state_q == WR_ACK);
 
   wr_release_after_ack :
   assert property (@(posedge wr_clk) disable iff (!wr_started || !wr_rst_sync_n)
@@ -100,7 +102,9 @@ module icn_cdc_fifo_sva #(
       wr_state_q
   ) == WR_ACK && $past(
       wr_rd_state_sync
-  ) == RD_ACK);
+  ) == RD_ACK && $past(
+      wr_rd_token_sync
+  ) == wr_token_q);
 
   wr_no_push_when_full :
   assert property (@(posedge wr_clk) disable iff (!wr_started || !wr_rst_n)
@@ -147,13 +151,24 @@ module icn_cdc_fifo_sva #(
   rd_empty_in_reset :
   assert property (@(posedge rd_clk) disable iff (!rd_started || !rd_rst_n) rd_in_reset |-> rd_empty && (rd_level == '0));
 
-  // the state moves one bit at a time, so the write half never samples a state it was not in
+  // the state and token move one bit at a time, so the write half never samples a code the
+  // read half was not in, apart from a token taken as a request starts
   rd_state_gray :
   assert property (@(posedge rd_clk) disable iff (!rd_started || !rd_rst_sync_n) $past(
       rd_rst_sync_n
-  ) |-> $countones(
-      rd_state_q ^ $past(rd_state_q)
+  ) && !($past(
+      rd_state_q
+  ) == RD_RUN && rd_state_q == RD_REQ) |-> $countones(
+      {rd_state_q, rd_token_q} ^ $past({rd_state_q, rd_token_q})
   ) <= 1);
+
+  // a token is taken only from an assert in force
+  rd_token_under_assert :
+  assert property (@(posedge rd_clk) disable iff (!rd_started || !rd_rst_sync_n) $changed(
+      rd_token_q
+  ) |-> $past(
+      rd_wr_assert_sync
+  ));
 
   rd_no_pop_when_empty :
   assert property (@(posedge rd_clk) disable iff (!rd_started || !rd_rst_n)
@@ -232,17 +247,19 @@ bind icn_cdc_fifo icn_cdc_fifo_sva #(
     .wr_state_q       (wr_state_q),
     .wr_state_next    (wr_state_next),
     .wr_assert_q      (wr_assert_q),
-    .wr_ping_q        (wr_ping_q),
+    .wr_token_q       (wr_token_q),
     .wr_ptr_bin_q     (wr_ptr_bin_q),
     .wr_ptr_gray_q    (wr_ptr_gray_q),
     .wr_rd_state_sync (wr_rd_state_sync),
-    .wr_rd_echo_sync  (wr_rd_echo_sync),
+    .wr_rd_token_sync (wr_rd_token_sync),
     .wr_rd_gray_sync  (wr_rd_gray_sync),
     .wr_fill          (wr_fill),
     .rd_state_q       (rd_state_q),
     .rd_ptr_bin_q     (rd_ptr_bin_q),
     .rd_ptr_gray_q    (rd_ptr_gray_q),
+    .rd_token_q       (rd_token_q),
     .rd_wr_assert_sync(rd_wr_assert_sync),
+    .rd_wr_token_sync (rd_wr_token_sync),
     .rd_wr_gray_sync  (rd_wr_gray_sync),
     .rd_fill          (rd_fill),
     .wr_vis_valid     (wr_vis_valid),
@@ -316,7 +333,9 @@ module icn_cdc_fifo_order_sva #(
     input logic [      1:0] rd_state_q,
     input logic [  PTR_W:0] rd_ptr_bin_q,
     input logic [  PTR_W:0] rd_ptr_gray_q,
+    input logic             rd_token_q,
     input logic             rd_wr_assert_sync,
+    input logic             rd_wr_token_sync,
     input logic             rd_flush,
     input logic [  PTR_W:0] rd_wr_gray_sync,
     input logic [  PTR_W:0] rd_wr_gray_stage
@@ -334,7 +353,7 @@ module icn_cdc_fifo_order_sva #(
   wire overlap = wr_in_reset && rd_in_reset;
   wire wr_leaving = (wr_state_q == WR_RELEASE) && (wr_state_next == WR_RUN);
   wire rd_leaving = (rd_state_q == RD_ACK) && !rd_wr_assert_sync && !rd_flush &&
-                    (rd_wr_gray_sync == '0);
+                    (rd_wr_token_sync == rd_token_q) && (rd_wr_gray_sync == '0);
 
   // Scoreboard of the entries pushed since both halves were last in reset together. Each
   // counter has one writer, and an overlap drops what is still queued.
@@ -452,7 +471,9 @@ bind icn_cdc_fifo icn_cdc_fifo_order_sva #(
     .rd_state_q       (rd_state_q),
     .rd_ptr_bin_q     (rd_ptr_bin_q),
     .rd_ptr_gray_q    (rd_ptr_gray_q),
+    .rd_token_q       (rd_token_q),
     .rd_wr_assert_sync(rd_wr_assert_sync),
+    .rd_wr_token_sync (rd_wr_token_sync),
     .rd_flush         (rd_flush),
     .rd_wr_gray_sync  (rd_wr_gray_sync),
     .rd_wr_gray_stage (u_rd_ptr_sync.sync_stage_q[0])

@@ -1,9 +1,10 @@
 // Dual-clock FIFO with gray-coded pointers and a reset handshake between its halves.
-// The write half runs every reset episode: it raises assert, waits for a ping round trip that
-// proves the read half has seen nothing older than the assert, waits for the acknowledge, clears
-// its pointer and drops assert, and runs again once the read half has left reset. A raw reset or
-// flush on the read side is held as a request until the write half starts an episode, so a reset
-// of any length on either side ends with both pointers cleared.
+// The write half runs every reset episode: it raises assert with a fresh episode token, waits
+// until the read half acknowledges that same token, clears its pointer and drops assert, and runs
+// again once the read half has left reset. An acknowledge left over from before a reset of the
+// read half carries the old token and releases nothing. A raw reset or flush on the read side is
+// held as a request until the write half starts an episode, so a reset of any length on either
+// side ends with both pointers cleared.
 // Each half also reports, a cycle late, when the synchronized pointer of the other half moves,
 // so a timestamp unit can tell in which cycle an entry or a pop first became visible.
 
@@ -45,15 +46,15 @@ module icn_cdc_fifo #(
 
   // Write half states
   localparam [2:0] WR_SETTLE = 3'd0;
-  localparam [2:0] WR_PING = 3'd1;
   localparam [2:0] WR_ACK = 3'd2;
   localparam [2:0] WR_RELEASE = 3'd3;
   localparam [2:0] WR_RUN = 3'd4;
   localparam [1:0] WR_SETTLE_CYCLES = 2'd3;
 
-  // Read half states, gray coded because the write half samples them. Every move, a reset
-  // included, flips one bit. The one exception is a reset out of RD_EXIT, and the codes the
-  // write half may catch in passing then cost at most one more episode.
+  // Read half states, gray coded because the write half samples them with the token. Every move,
+  // a reset and a token change included, flips one bit, except a reset out of RD_EXIT and a
+  // token taken on the move from RD_RUN to RD_REQ. A code the write half catches in passing then
+  // costs at most one more episode.
   localparam [1:0] RD_RUN = 2'b00;
   localparam [1:0] RD_REQ = 2'b01;
   localparam [1:0] RD_ACK = 2'b11;
@@ -91,20 +92,19 @@ module icn_cdc_fifo #(
   reg  [      2:0] wr_state_q;
   reg  [      1:0] wr_settle_q;
   reg              wr_assert_q;
-  reg              wr_ping_q;
+  reg              wr_token_q;
   reg  [  PTR_W:0] wr_ptr_bin_q;
   reg  [  PTR_W:0] wr_ptr_gray_q;
 
   // Read half state
   reg  [      1:0] rd_state_q;
-  reg              rd_echo_early_q;
-  reg              rd_echo_q;
+  reg              rd_token_q;
   reg  [  PTR_W:0] rd_ptr_bin_q;
   reg  [  PTR_W:0] rd_ptr_gray_q;
 
   // Crossings into the write domain
   wire [      1:0] wr_rd_state_sync;
-  wire             wr_rd_echo_sync;
+  wire             wr_rd_token_sync;
   wire [  PTR_W:0] wr_rd_gray_sync;
 
   icn_sync #(
@@ -112,8 +112,8 @@ module icn_cdc_fifo #(
   ) u_wr_ctl_sync (
       .clk  (wr_clk),
       .rst_n(wr_rst_sync_n),
-      .d    ({rd_state_q, rd_echo_q}),
-      .q    ({wr_rd_state_sync, wr_rd_echo_sync})
+      .d    ({rd_state_q, rd_token_q}),
+      .q    ({wr_rd_state_sync, wr_rd_token_sync})
   );
 
   icn_sync #(
@@ -129,7 +129,7 @@ module icn_cdc_fifo #(
 
   // Crossings into the read domain
   wire           rd_wr_assert_sync;
-  wire           rd_wr_ping_sync;
+  wire           rd_wr_token_sync;
   wire [PTR_W:0] rd_wr_gray_sync;
 
   icn_sync #(
@@ -137,8 +137,8 @@ module icn_cdc_fifo #(
   ) u_rd_ctl_sync (
       .clk  (rd_clk),
       .rst_n(rd_rst_sync_n),
-      .d    ({wr_assert_q, wr_ping_q}),
-      .q    ({rd_wr_assert_sync, rd_wr_ping_sync})
+      .d    ({wr_assert_q, wr_token_q}),
+      .q    ({rd_wr_assert_sync, rd_wr_token_sync})
   );
 
   icn_sync #(
@@ -157,30 +157,29 @@ module icn_cdc_fifo #(
   wire [PTR_W:0] wr_fill = wr_ptr_bin_q - wr_rd_bin_sync;
   wire           wr_push = wr_en && !wr_full;
   wire [PTR_W:0] wr_ptr_bin_next = wr_ptr_bin_q + PTR_ONE;
-  wire           wr_rd_wants = (wr_rd_state_sync == RD_REQ);
   wire           wr_rd_running = (wr_rd_state_sync == RD_RUN) || (wr_rd_state_sync == RD_EXIT);
+  wire           wr_rd_acked = (wr_rd_state_sync == RD_ACK) && (wr_rd_token_sync == wr_token_q);
 
   assign wr_full     = !wr_run || (wr_fill == FIFO_FULL);
   assign wr_level    = wr_run ? wr_fill : PTR_ZERO;
   assign wr_in_reset = !wr_run;
 
   // Write half episode. After a reset the synchronizers hold nothing until WR_SETTLE has run,
-  // and the ping is then set opposite to the echo just seen. The read half can echo that value
-  // only from an assert that is still in force, so after the echo any acknowledge it gives
-  // belongs to this episode, and no release left over from an earlier one is still on its way.
+  // and the token is then set opposite to the one the read half holds. The read half takes a
+  // token only from an assert in force, so an acknowledge with this token belongs to this
+  // episode. Any other state of the read half while we release or run starts a new episode.
   reg [2:0] wr_state_next;
 
   always @(*) begin
     wr_state_next = wr_state_q;
     case (wr_state_q)
-      WR_SETTLE: if (wr_settle_q == 2'd0) wr_state_next = WR_PING;
-      WR_PING:   if (wr_rd_echo_sync == wr_ping_q) wr_state_next = WR_ACK;
-      WR_ACK:    if ((wr_rd_state_sync == RD_ACK) && !wr_flush) wr_state_next = WR_RELEASE;
+      WR_SETTLE: if (wr_settle_q == 2'd0) wr_state_next = WR_ACK;
+      WR_ACK:    if (wr_rd_acked && !wr_flush) wr_state_next = WR_RELEASE;
       WR_RELEASE: begin
-        if (wr_flush || wr_rd_wants) wr_state_next = WR_SETTLE;
+        if (wr_flush || !(wr_rd_acked || wr_rd_running)) wr_state_next = WR_SETTLE;
         else if (wr_rd_running && (wr_rd_gray_sync == PTR_ZERO)) wr_state_next = WR_RUN;
       end
-      default:   if (wr_flush || wr_rd_wants) wr_state_next = WR_SETTLE;
+      default:   if (wr_flush || !wr_rd_running) wr_state_next = WR_SETTLE;
     endcase
   end
 
@@ -189,14 +188,18 @@ module icn_cdc_fifo #(
       wr_state_q  <= WR_SETTLE;
       wr_settle_q <= WR_SETTLE_CYCLES;
       wr_assert_q <= 1'b1;
-      wr_ping_q   <= 1'b0;
     end else begin
       wr_state_q  <= wr_state_next;
       wr_assert_q <= (wr_state_next != WR_RELEASE) && (wr_state_next != WR_RUN);
       if (wr_state_q != WR_SETTLE) wr_settle_q <= WR_SETTLE_CYCLES;
       else if (wr_settle_q != 2'd0) wr_settle_q <= wr_settle_q - 2'd1;
-      if ((wr_state_q == WR_SETTLE) && (wr_state_next == WR_PING)) wr_ping_q <= !wr_rd_echo_sync;
     end
+  end
+
+  // The token keeps its value through a reset, so the assert bit is the only one that moves
+  // then and the read half never catches a token change and a release at once.
+  always @(posedge wr_clk) begin
+    if ((wr_state_q == WR_SETTLE) && (wr_state_next == WR_ACK)) wr_token_q <= !wr_rd_token_sync;
   end
 
   // The pointer is cleared only while the read half has acknowledged and reads nothing, and it is
@@ -246,26 +249,30 @@ module icn_cdc_fifo #(
   assign rd_in_reset = !rd_run;
   assign rd_data     = fifo_mem_q[rd_ptr_bin_q[PTR_W-1:0]];
 
-  // Read half handshake. The echo trails the ping by two cycles, one for a ping bit that was
-  // synchronized a cycle ahead of the assert bit and one for the state to take that assert in.
+  // Read half handshake. The token follows the write half's under assert before we acknowledge,
+  // so the move to RD_ACK flips no token bit, and a new token seen in RD_ACK is taken alone.
+  wire rd_token_new = (rd_wr_token_sync != rd_token_q);
+
   always @(posedge rd_clk or negedge rd_rst_sync_n) begin
     if (!rd_rst_sync_n) begin
-      rd_state_q      <= RD_REQ;
-      rd_echo_early_q <= 1'b0;
-      rd_echo_q       <= 1'b0;
+      rd_state_q <= RD_REQ;
     end else begin
-      rd_echo_early_q <= rd_wr_ping_sync;
-      rd_echo_q       <= rd_echo_early_q;
       case (rd_state_q)
         RD_RUN:  if (rd_wr_assert_sync || rd_flush) rd_state_q <= RD_REQ;
-        RD_REQ:  if (rd_wr_assert_sync) rd_state_q <= RD_ACK;
+        RD_REQ:  if (rd_wr_assert_sync && !rd_token_new) rd_state_q <= RD_ACK;
         RD_ACK: begin
-          if (!rd_wr_assert_sync && !rd_flush && (rd_wr_gray_sync == PTR_ZERO))
+          if (!rd_wr_assert_sync && !rd_token_new && !rd_flush && (rd_wr_gray_sync == PTR_ZERO))
             rd_state_q <= RD_EXIT;
         end
         default: rd_state_q <= RD_RUN;
       endcase
     end
+  end
+
+  // Like the write half's, the token is left out of the reset.
+  always @(posedge rd_clk) begin
+    if ((rd_state_q != RD_EXIT) && rd_wr_assert_sync && rd_token_new)
+      rd_token_q <= rd_wr_token_sync;
   end
 
   // Entries seen by the read half, reported like the pops on the write side
