@@ -7,7 +7,8 @@ module cdc_fifo_harness #(
     parameter int          WR_HALF_PS = 1250,
     parameter int          RD_HALF_PS = 1250,
     parameter int unsigned SEED       = 1,
-    parameter int          EVENTS     = 24
+    parameter int          EVENTS     = 24,
+    parameter int          PULSES     = 0
 ) (
     output bit done,
     output int errors,
@@ -337,6 +338,31 @@ module cdc_fifo_harness #(
     join
   endtask
 
+  // A read reset shorter than a read cycle, between two read edges, after the read half has
+  // acknowledged and while the write half still asserts. We start it a few read edges after the
+  // acknowledge, so it can find the acknowledge still on its way to the write half.
+  int ack_pulses;
+
+  task automatic read_pulse_in_ack_wait(int edges, int offset_ps);
+    fork
+      flush(1'b1);
+      begin
+        for (int guard = 0; guard < 400 && !(u_dut.rd_state_q == 2'b11 && u_dut.wr_assert_q);
+             guard++)
+          @(posedge rd_clk);
+        repeat (edges) @(posedge rd_clk);
+        if (u_dut.rd_state_q == 2'b11 && u_dut.wr_assert_q) begin
+          #(offset_ps);
+          rd_rst_n = 1'b0;
+          #(RD_HALF_PS - offset_ps / 2);
+          rd_rst_n = 1'b1;
+          ack_pulses++;
+          short_resets++;
+        end
+      end
+    join
+  endtask
+
   task automatic one_cause(int kind);
     case (kind)
       0: raw_reset(1'b1);
@@ -382,6 +408,15 @@ module cdc_fifo_harness #(
     #(int'(rnd(2 * SLOW_PS)));
     rd_rst_n = 1'b1;
     wait_settled();
+
+    // short read resets in the write half's wait for the acknowledge, over the read cycle
+    for (int p = 0; p < PULSES; p++) begin
+      pick_traffic();
+      #((10 + int'(rnd(20))) * SLOW_PS + int'(rnd(SLOW_PS)));
+      read_pulse_in_ack_wait(p % 4, 1 + (p / 4) * (RD_HALF_PS / 4) % RD_HALF_PS);
+      wait_settled();
+    end
+    if (PULSES > 0 && ack_pulses == 0) fail("no read reset landed in the acknowledge wait");
 
     for (int e = 0; e < EVENTS; e++) begin
       int wr_rises_before;
@@ -430,8 +465,9 @@ module cdc_fifo_harness #(
     if (short_resets == 0) fail("no reset shorter than four cycles of the other clock");
     if (vis_entries == 0 || vis_pops == 0) fail("no visibility report seen");
     $display(
-        "%m: %0d transfers, %0d episodes, %0d short resets, %0d first-cycle pushes, %0d entry and %0d pop reports, %0d errors",
-        transfers, episodes, short_resets, first_cycle_pushes, vis_entries, vis_pops, errors);
+        "%m: %0d transfers, %0d episodes, %0d short resets, %0d in the acknowledge wait, %0d first-cycle pushes, %0d entry and %0d pop reports, %0d errors",
+        transfers, episodes, short_resets, ack_pulses, first_cycle_pushes, vis_entries, vis_pops,
+        errors);
     done = 1'b1;
   end
 

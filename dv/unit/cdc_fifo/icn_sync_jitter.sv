@@ -20,6 +20,9 @@ module icn_sync #(
   time              input_changed_at = 0;
   time              edge_at = 0;
 
+  // set by a testbench that replays a formal trace and needs the plain two-flop delay
+  bit               exact = 1'b0;
+
   always @(d) begin
     input_before     = input_now;
     input_now        = d;
@@ -32,7 +35,7 @@ module icn_sync #(
     end else begin
       for (int b = 0; b < WIDTH; b++) begin
         automatic bit moving = (input_changed_at > edge_at) && (d[b] != input_before[b]);
-        sync_stage_q[0][b] <= (moving && ($urandom % 2 == 0)) ? input_before[b] : d[b];
+        sync_stage_q[0][b] <= (!exact && moving && ($urandom % 2 == 0)) ? input_before[b] : d[b];
       end
       for (int i = 1; i < STAGES; i++) sync_stage_q[i] <= sync_stage_q[i-1];
     end

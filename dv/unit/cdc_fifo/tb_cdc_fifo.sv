@@ -4,7 +4,7 @@
 
 module tb_cdc_fifo;
 
-  localparam int NUM = 7;
+  localparam int NUM = 10;
 
   bit [NUM-1:0] done;
   int errors[NUM];
@@ -95,11 +95,192 @@ module tb_cdc_fifo;
       .transfers(transfers[6])
   );
 
+  // short read resets in the acknowledge wait, at three clock ratios
+  cdc_fifo_harness #(
+      .PTR_W(2),
+      .WR_HALF_PS(4000),
+      .RD_HALF_PS(1250),
+      .SEED(18),
+      .EVENTS(8),
+      .PULSES(32)
+  ) u_pulse_rd_fast (
+      .done(done[7]),
+      .errors(errors[7]),
+      .transfers(transfers[7])
+  );
+  cdc_fifo_harness #(
+      .PTR_W(2),
+      .WR_HALF_PS(1250),
+      .RD_HALF_PS(1709),
+      .SEED(19),
+      .EVENTS(8),
+      .PULSES(32)
+  ) u_pulse_near (
+      .done(done[8]),
+      .errors(errors[8]),
+      .transfers(transfers[8])
+  );
+  cdc_fifo_harness #(
+      .PTR_W(2),
+      .WR_HALF_PS(1250),
+      .RD_HALF_PS(4000),
+      .SEED(20),
+      .EVENTS(8),
+      .PULSES(32)
+  ) u_pulse_rd_slow (
+      .done(done[9]),
+      .errors(errors[9]),
+      .transfers(transfers[9])
+  );
+
+  // Replay of the 51 steps after which the earlier handshake let the read half leave reset while
+  // the write half ran: a read reset of one step while the write half waited for the echo. The
+  // clocks and inputs follow the formal trace, one step per nanosecond, with inputs set half a
+  // step after the clocks so an edge takes the inputs of the step before, as in the proof.
+  localparam int REPLAY_STEPS = 52;
+  localparam int REPLAY_STEP_PS = 1000;
+  localparam bit [0:REPLAY_STEPS-1] REPLAY_WR_CLK =
+      52'b0010101010101001001010100010001010101010101010101011;
+  localparam bit [0:REPLAY_STEPS-1] REPLAY_RD_CLK =
+      52'b0010101111000101010111001010101010000111010010101011;
+  localparam bit [0:REPLAY_STEPS-1] REPLAY_RD_RST_N =
+      52'b0111111111111111111111011111111111111111111111111111;
+  localparam bit [0:REPLAY_STEPS-1] REPLAY_WR_EN =
+      52'b0000000000001111111111111101111111110111111111000100;
+  localparam bit [0:REPLAY_STEPS-1] REPLAY_RD_EN =
+      52'b0000000101111111111111001111111111000101010001110100;
+  localparam bit [0:REPLAY_STEPS-1] REPLAY_WR_DATA =
+      52'b0000000000000000000000000000000000111011010110101000;
+
+  bit         replay_done = 1'b0;
+  int         replay_errors = 0;
+  bit         replay_wr_clk = 1'b0;
+  bit         replay_rd_clk = 1'b0;
+  logic       replay_wr_rst_n = 1'b0;
+  logic       replay_rd_rst_n = 1'b0;
+  logic       replay_wr_en = 1'b0;
+  logic       replay_rd_en = 1'b0;
+  logic [3:0] replay_wr_data = '0;
+  wire  [3:0] replay_rd_data;
+  wire        replay_wr_full;
+  wire        replay_rd_empty;
+  wire        replay_wr_in_reset;
+  wire        replay_rd_in_reset;
+
+  icn_cdc_fifo #(
+      .WIDTH(4),
+      .PTR_W(2)
+  ) u_replay (
+      .wr_clk      (replay_wr_clk),
+      .wr_rst_n    (replay_wr_rst_n),
+      .wr_flush    (1'b0),
+      .wr_en       (replay_wr_en),
+      .wr_data     (replay_wr_data),
+      .wr_full     (replay_wr_full),
+      .wr_level    (),
+      .wr_in_reset (replay_wr_in_reset),
+      .wr_ptr      (),
+      .wr_vis_valid(),
+      .wr_vis_ptr  (),
+      .rd_clk      (replay_rd_clk),
+      .rd_rst_n    (replay_rd_rst_n),
+      .rd_flush    (1'b0),
+      .rd_en       (replay_rd_en),
+      .rd_data     (replay_rd_data),
+      .rd_empty    (replay_rd_empty),
+      .rd_level    (),
+      .rd_in_reset (replay_rd_in_reset),
+      .rd_ptr      (),
+      .rd_vis_valid(),
+      .rd_vis_ptr  ()
+  );
+
+  function automatic void replay_fail(string msg);
+    replay_errors++;
+    $display("[%0t] replay: %s", $time, msg);
+  endfunction
+
+  // Episodes: a half that enters reset meets the other half in reset before it leaves
+  bit replay_wr_unmet = 1'b0;
+  bit replay_rd_unmet = 1'b0;
+
+  always @(replay_wr_in_reset or replay_rd_in_reset) begin
+    if (replay_wr_in_reset && replay_rd_in_reset) begin
+      replay_wr_unmet = 1'b0;
+      replay_rd_unmet = 1'b0;
+    end
+  end
+
+  always @(posedge replay_wr_in_reset) if (!replay_rd_in_reset) replay_wr_unmet = 1'b1;
+  always @(posedge replay_rd_in_reset) if (!replay_wr_in_reset) replay_rd_unmet = 1'b1;
+  always @(negedge replay_wr_in_reset)
+    if (replay_wr_unmet) replay_fail("write half left reset without meeting the read half");
+  always @(negedge replay_rd_in_reset)
+    if (replay_rd_unmet) replay_fail("read half left reset without meeting the write half");
+
+  initial begin
+    u_replay.u_wr_ctl_sync.exact = 1'b1;
+    u_replay.u_wr_ptr_sync.exact = 1'b1;
+    u_replay.u_rd_ctl_sync.exact = 1'b1;
+    u_replay.u_rd_ptr_sync.exact = 1'b1;
+
+    // the pointers have no reset, and the trace starts them at zero
+    u_replay.wr_ptr_bin_q  = '0;
+    u_replay.wr_ptr_gray_q = '0;
+    u_replay.rd_ptr_bin_q  = '0;
+    u_replay.rd_ptr_gray_q = '0;
+
+    for (int step = 0; step < REPLAY_STEPS; step++) begin
+      replay_wr_clk = REPLAY_WR_CLK[step];
+      replay_rd_clk = REPLAY_RD_CLK[step];
+      #(REPLAY_STEP_PS / 2);
+      replay_wr_rst_n = (step > 0);
+      replay_rd_rst_n = REPLAY_RD_RST_N[step];
+      replay_wr_en    = REPLAY_WR_EN[step];
+      replay_rd_en    = REPLAY_RD_EN[step];
+      replay_wr_data  = {3'b000, REPLAY_WR_DATA[step]};
+      #(REPLAY_STEP_PS / 2);
+    end
+
+    // Free clocks: both halves must run again and pass entries in order
+    replay_wr_en = 1'b0;
+    replay_rd_en = 1'b0;
+    fork
+      repeat (400) #(4000) replay_wr_clk = ~replay_wr_clk;
+      repeat (1280) #(1250) replay_rd_clk = ~replay_rd_clk;
+      begin
+        #(400_000);
+        if (replay_wr_in_reset || replay_rd_in_reset)
+          replay_fail($sformatf("still in reset, write %0b read %0b", replay_wr_in_reset,
+                                replay_rd_in_reset));
+        for (int entry = 0; entry < 3; entry++) begin
+          @(negedge replay_wr_clk);
+          replay_wr_en   = 1'b1;
+          replay_wr_data = 4'(entry + 5);
+          @(posedge replay_wr_clk);
+          #1 replay_wr_en = 1'b0;
+        end
+        #(200_000);
+        for (int entry = 0; entry < 3; entry++) begin
+          @(negedge replay_rd_clk);
+          if (replay_rd_empty) replay_fail($sformatf("entry %0d missing", entry));
+          else if (replay_rd_data != 4'(entry + 5))
+            replay_fail($sformatf("popped %0d, expected %0d", replay_rd_data, entry + 5));
+          replay_rd_en = 1'b1;
+          @(posedge replay_rd_clk);
+          #1 replay_rd_en = 1'b0;
+        end
+      end
+    join
+    $display("replay: %0d errors", replay_errors);
+    replay_done = 1'b1;
+  end
+
   initial begin
     int total_errors;
     int total_transfers;
-    wait (&done);
-    total_errors = 0;
+    wait (&done && replay_done);
+    total_errors = replay_errors;
     total_transfers = 0;
     foreach (errors[i]) begin
       total_errors += errors[i];
