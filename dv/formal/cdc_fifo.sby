@@ -1,8 +1,7 @@
 # Clock-crossing FIFO at PTR_W 2 with free clocks, resets and flushes on the global formal clock.
 # The prove and normal tasks are unbounded, by abc pdr. The normal task lets a reset or flush
 # start only while both halves run. With the flushes held low, the short task checks to the depth
-# of the counterexample the earlier handshake had.
-# The cover task searches 80 steps.
+# of the counterexample the earlier handshake had. The cover task searches 80 steps.
 
 [tasks]
 prove

@@ -1,10 +1,10 @@
 // Dual-clock FIFO with gray-coded pointers and a reset handshake between its halves.
 // The write half runs every reset episode: it raises assert with a fresh episode token, waits
 // until the read half acknowledges that same token, clears its pointer and drops assert, and runs
-// again once the read half has left reset. An acknowledge left over from before a reset of the
-// read half carries the old token and releases nothing. A raw reset or flush on the read side is
-// held as a request until the write half starts an episode, so a reset of any length on either
-// side ends with both pointers cleared.
+// again once the read half has left reset. An acknowledge left over from an earlier episode
+// carries the other token, so it releases nothing. A raw reset or flush on the read side is held
+// as a request until the write half starts an episode, so a reset of any length on either side
+// ends with both pointers cleared.
 // Each half also reports, a cycle late, when the synchronized pointer of the other half moves,
 // so a timestamp unit can tell in which cycle an entry or a pop first became visible.
 
@@ -196,8 +196,9 @@ module icn_cdc_fifo #(
     end
   end
 
-  // The token keeps its value through a reset, so the assert bit is the only one that moves
-  // then and the read half never catches a token change and a release at once.
+  // The token has no reset on purpose. A reset then moves the assert bit alone, and the read half
+  // never catches a token change and a release at once. With both tokens cleared by reset, the
+  // proof finds a read half that leaves reset without an episode.
   always @(posedge wr_clk) begin
     if ((wr_state_q == WR_SETTLE) && (wr_state_next == WR_ACK)) wr_token_q <= !wr_rd_token_sync;
   end
