@@ -142,6 +142,18 @@ splice never writes the link of an allocated cell. When only that cell is left t
 grants nothing. A writer links its cells on ``link_wr_*``, writing ``next`` into the link of
 ``cell``. A reader follows the chain on ``link_rd_*``.
 
+The allocation, link and frame-info requests are served by ``icn_bqm_pick``, a registered
+round-robin pick. The winner is chosen a cycle ahead from the requests other than the current
+pick and is granted in the next open cycle (enable high and hold low) if it still requests. A
+pick that is not granted because the cycle is not open is kept. The round-robin pointer moves
+past each winner as it is loaded into the pick register, not when it is granted, so the picks
+visit the requesters in one strict cycle. For example, with five clients and client 0 waiting
+behind clients 1 to 4, the next picks are 1, 2, 3 and 4 and then 0, however the grants fall. A
+client that keeps its request therefore sees at most N - 1 grants to other clients before its
+own, and it is granted within N + 1 open cycles as long as no client withdraws a request that was
+not granted. The new pointer is the set of "below" terms of the winner, which the pick forms
+anyway, so the pointer costs one select after the pick at any N.
+
 Ingress writer
 --------------
 
@@ -945,6 +957,53 @@ that is reset holds the other half in reset through a synchronized handshake, an
 leaves reset until both have. A MAC whose receive FIFO goes into reset in mid-frame ends that
 frame with ``ICN_RSN_RX_RESET``. A transmit FIFO in reset makes the port down, which flushes its
 queues.
+
+FIFO reset handshake
+~~~~~~~~~~~~~~~~~~~~
+
+The write half of ``icn_cdc_fifo`` runs every reset episode, and the read half follows it. A
+reset or flush of the read half puts it in ``RD_REQ``, which the write half takes as a request
+for an episode. Each episode carries a one-bit token, and the write half sends the token with
+its assert bit through the same synchronizer. The read half sends its state and the token it
+last took back the same way.
+
+==============  ==============================================================================
+State           Action
+==============  ==============================================================================
+``WR_SETTLE``   assert high for three write cycles, so the synchronizers hold only values
+                sampled since the episode began. The token is then set opposite to the one the
+                read half shows.
+``WR_ACK``      wait for ``RD_ACK`` with this episode's token
+``WR_RELEASE``  clear the write pointer, drop assert, and wait for ``RD_EXIT`` or ``RD_RUN``
+                with a read pointer of zero
+``WR_RUN``      run until a flush or any read state other than ``RD_EXIT`` or ``RD_RUN``
+``RD_REQ``      in reset. Take the token while assert is high, and acknowledge once the token
+                taken is the one seen.
+``RD_ACK``      clear the read pointer, take a new token seen under assert, and leave once
+                assert is low with the same token, the write pointer is zero and no flush is
+                asserted
+``RD_EXIT``     one cycle on the way to ``RD_RUN``
+``RD_RUN``      run until assert or a flush
+==============  ==============================================================================
+
+The read half takes a token only while assert is high, and the write half picks a token the read
+half does not hold. An ``RD_ACK`` with the right token is therefore an acknowledge of the present
+episode. An acknowledge that is still in the write half's synchronizers when the read half is
+reset again carries either the old token and is ignored, or the right one, and then the write
+half releases, sees ``RD_REQ`` next and starts a new episode with the other token. In the same
+way the write half restarts when it sees ``RD_REQ`` or an ``RD_ACK`` with the other token in
+``WR_RELEASE``, or any state but ``RD_EXIT`` and ``RD_RUN`` in ``WR_RUN``, so the read half can
+never wait in ``RD_ACK`` for a write pointer of zero while the write half runs. A short extra episode costs a few cycles of both clocks, and no
+entry pushed before it is ever read.
+
+The two tokens have no reset. A token is only compared while the read half acknowledges, and
+keeping it through a reset means that a write reset moves the assert bit alone. We tried clearing
+both tokens at reset, and the proof then found a read half leaving reset without an episode
+after 66 steps. The read half's state and token change one bit at a time, except that the token
+may change together with the move from ``RD_RUN`` to ``RD_REQ`` and a reset out of ``RD_EXIT``
+moves two state bits. A code the write half catches in passing then costs at most one more
+episode. Because the tokens have no reset, a four-state simulation must give them a value at
+power-up.
 
 Timestamps
 ----------

@@ -744,7 +744,7 @@ the entry it follows a value that the others do not have.
 
 Each ``icn_sync`` is modelled as it is, two flops in the destination clock. The model has no
 metastability beyond that flop delay: a synchronizer bit never resolves late, so the multi-bit
-crossings arrive whole. The faults below already occur under this model.
+crossings arrive whole.
 
 The harness counts the entries queued since both halves were last in reset at the same time,
 and follows one entry of its own choice from its push to its pop. Such an overlap drops every
@@ -768,45 +768,27 @@ Property            Statement
                     both stages of its synchronizers show ``RD_ACK`` and a read pointer of zero
 ==================  =============================================================================
 
-The ``prove`` task fails. The ``short`` task gives the shortest counterexample, 50 steps with
-the flushes held low:
+The ``prove`` task proves every property above. The earlier handshake proved a round trip of a
+ping bit rather than the episode, and ``prove`` failed on it. After a read reset of one step,
+between two read clock edges while the write half waited for the echo, the write half released
+on the echo and ``RD_ACK`` still in its synchronizers, started a new episode with the same ping,
+and released again on the old echo. The read half then left reset while the write half ran
+(``a_rd_episode``, 50 steps with the flushes held low), or waited in ``RD_ACK`` for a write
+pointer of zero that never came (``a_no_stall``, 54 steps). With flushes free, abc pdr also
+reached a pop of a discarded entry, a fifth queued entry and a wrong entry popped. The episode
+token (see "FIFO reset handshake" in the microarchitecture) removes both releases on stale
+state, and a write half that sees the read half in ``RD_ACK`` while it runs starts a new
+episode.
 
-#. Both halves come out of the power-up reset. The write half waits in ``WR_PING`` from step 12,
-   and the read half acknowledges at step 15 and echoes the ping at step 19.
-#. At step 22 the read reset is asserted for one step, between two read clock edges.
-#. The write half still holds the read half's old echo and ``RD_ACK`` in its synchronizers. It
-   takes them, releases at step 30, then sees ``RD_REQ`` and starts a new episode at step 32,
-   so its assert bit was low for one write clock cycle.
-#. The read half sees that release and leaves reset at step 41. The write half's new ping equals
-   the old one, so the read half's echo of the old ping ends the new ``WR_PING``, and the write
-   half releases again on the stale ``RD_ACK`` and runs from step 46.
-#. The read half then sees the new episode's assert and enters reset again at step 46 while the
-   write half runs. It leaves at step 50 without the write half having been in reset since
-   (``a_rd_episode``), as the write half pushes its first entry.
+The ``normal`` task adds one assumption to ``prove``: a reset or flush of either half starts
+only while both halves run. The ``short`` task checks the 51 steps of the earlier counterexample
+by BMC with the flushes held low. Neither was run to its end on the present handshake, and
+``prove`` covers both.
 
-We expected the read reset to take both halves through one whole episode and leave both running
-with cleared pointers. If the read half meets a nonzero write pointer while it waits in
-``RD_ACK`` in that last window, it waits for ever, because the write half starts an episode only
-on ``RD_REQ`` or a flush, and it sees ``RD_ACK``. The ``stall`` task reaches that state after
-the same single read reset at step 22, with the flushes held low: the write half runs from step
-49 and pushes at step 51, and at step 54 the read half waits in ``RD_ACK`` with a write pointer
-of 1 in both its synchronizer stages. From there the FIFO passes no entry until the next reset
-or flush. With flushes free, abc pdr also reaches a pop of an entry pushed before both halves
-were in reset (``a_visible``, 64 steps), a fifth queued entry (``a_no_overfill``, 81 steps) and
-a wrong entry popped (``a_order``, 88 steps). With the flushes held low, abc pdr finds the
-failures of ``a_visible``, ``a_no_overfill`` and ``a_order`` as well.
-
-The ``normal`` task adds one assumption: a reset or flush of either half starts only while both
-halves run. It may then last any number of steps and end at any step. Under it every property
-above is proved, so the faults need a reset or flush that starts during an episode. Most of the
-time goes into ``a_visible``, ``a_no_overfill`` and ``a_order``. The task took 155 to 285
-seconds over four runs on the shared machine, too close to the five-minute limit, so it is not in
-``make formal`` and is run on its own. Proving those three in a task of their own was not
-faster. The
-``cover`` task, without that assumption, reaches within 80 steps a full FIFO, a followed entry
-popped behind three others, a push dropped while the read half is in reset, a reset of either
-half shorter than its clock cycle followed by a checked pop, and a raw reset of either half
-inside the other half's handshake followed by a checked pop.
+The ``cover`` task reaches within 80 steps a full FIFO, a followed entry popped behind three
+others, a push dropped while the read half is in reset, a reset of either half shorter than its
+clock cycle followed by a checked pop, and a raw reset of either half inside the other half's
+handshake followed by a checked pop.
 
 Arbiters
 ~~~~~~~~
@@ -824,39 +806,35 @@ Unit                Bound
 ==================  ==========================================================================
 ``icn_arb_rr``      a requester sees at most N - 1 grants taken by others before its own
 ``icn_fe`` stage A  a writer sees at most N - 1 events of other writers taken before its own
-``icn_bqm_pick``    a client sees at most N grants to other clients before its own at 3 and 4
-                    clients, and at most 6 at 5 clients. It is granted within 2N - 2 open
-                    cycles (enable high and hold low), its grant included, as long as no
-                    client withdraws a request that was not granted.
+``icn_bqm_pick``    a client sees at most N - 1 grants to other clients before its own. It is
+                    granted within N + 1 open cycles (enable high and hold low), its grant
+                    included, as long as no client withdraws a request that was not granted.
 ==================  ==========================================================================
 
-A cover reaches each bound, so none is loose. The pick's bound in cycles needs its condition.
-When a picked client drops its request, the pick gives no grant and moves on, and clients that
-keep doing so can hold the pick away from a waiting client for ever, with no grant to anyone.
-The pick's bound in grants is the round-robin bound of N only up to 4 clients. Its pointer moves
-past the client served, and a pick made under the previous pointer can move it back. At 5
-clients a waiting client can see 6 grants to others (``fair5``): client 0 requests from cycle 3
-with enable high and hold low, and sees grants to clients 2, 1, 3, 2, 3 and 4 before its own,
-because the grant to client 1, picked while the pointer was below it, moves the pointer back
-below client 2. The same harness at 6 clients finds 8, which suggests 2N - 4 from 4 clients
-on.
+A cover reaches each bound, so none is loose. The pick's bounds are proved at 3, 4, 5, 6 and 8
+clients. The bound in cycles needs its condition. When a picked client drops its request, the
+pick gives no grant and moves on, and clients that keep doing so can hold the pick away from a
+waiting client for ever, with no grant to anyone. The earlier pick moved its pointer past the
+client granted, and a pick made under the previous pointer could move it back, so at 5 clients a
+waiting client saw 6 grants to others and at 6 clients 8. The ``fair5`` and ``fair6`` tasks keep
+those two sizes.
 
 Results
 ~~~~~~~
 
-The run times are wall times on the shared machine at a load average of 10 to 14, from one
-``make formal JOBS=2`` (72 seconds in all) and from the tasks run on their own. A task proves or
-reaches all of its properties in one run.
+The run times are wall times on the shared machine at a load average of 8 to 10, from one
+``make formal JOBS=2`` (32 seconds in all) and, for the FIFO's ``prove`` task, from a run on its
+own. A task proves or reaches all of its properties in one run.
 
 ===========================================  ============  ============  =========  ======  =======
 Properties                                   Task          Engine        Depth      Time    Result
 ===========================================  ============  ============  =========  ======  =======
-FIFO, the table above                        ``prove``     abc pdr       unbounded  6 s     fails
-FIFO, resets and flushes start while both    ``normal``    abc pdr       unbounded  213 s   proved
+FIFO, the table above                        ``prove``     abc pdr       unbounded  282 s   proved
+FIFO, resets and flushes start while both    ``normal``    abc pdr       unbounded  \-      not run
 halves run
-FIFO, shortest counterexample                ``short``     smtbmc yices  51         19 s    fails
-FIFO, the stall state of ``a_no_stall``      ``stall``     smtbmc yices  60         23 s    reached
-FIFO covers                                  ``cover``     smtbmc yices  80         36 s    reached
+FIFO, flushes held low, to the depth of the  ``short``     smtbmc yices  51         \-      not run
+earlier counterexample
+FIFO covers                                  ``cover``     smtbmc yices  80         15 s    reached
 ``icn_arb_rr``: one-hot grant, only to a     ``prove3``,   abc pdr       unbounded  1 s     proved
 requester, its index, wait of N - 1 grants   ``prove4``
 ``icn_arb_rr``, cover of the wait            ``cover``     smtbmc yices  12         1 s     reached
@@ -865,26 +843,41 @@ one, wait of N - 1 events                    ``prove4``
 stage A, cover of the wait                   ``cover``     smtbmc yices  12         1 s     reached
 ``icn_bqm_pick``: one-hot pick and grant,    ``prove3``,   abc pdr       unbounded  1 s     proved
 only to a requester, only when open, not     ``prove4``,
-twice in a row, wait in grants and in open   ``prove5``
-cycles
-``icn_bqm_pick``, wait of N grants at 5      ``fair5``     abc pdr       unbounded  1 s     fails
-``icn_bqm_pick``, covers of both waits       ``cover``     smtbmc yices  20         1 s     reached
+twice in a row, wait of N - 1 grants and of  ``fair5``,
+N + 1 open cycles                            ``fair6``,
+                                             ``prove8``
+``icn_bqm_pick``, covers of both waits at 5  ``cover``     smtbmc yices  20         1 s     reached
 ===========================================  ============  ============  =========  ======  =======
 
-``make formal`` stops at the first task that fails, which is the FIFO's ``prove`` task, so
-``fair5`` was run on its own with ``sby``, like ``normal``, ``short`` and ``stall``, which are
-not in ``make formal``.
+The FIFO's ``prove`` task is not in ``make formal``. Most of its time goes into ``a_visible``,
+``a_order`` and ``a_rd_episode``, whose invariants abc pdr finds together. It took 282 seconds
+on its own. With the assertions ORed into one output (``abc orpos; pdr``) two runs took 242 and
+306 seconds, so that gains nothing reliable. Inside ``make formal`` at a load average of 9 the
+task ran past the five-minute limit, so it is run on its own with ``sby``, like ``normal`` and
+``short``.
 
 Every property is written again as a concurrent assertion in the bound checker of its unit:
 ``icn_cdc_fifo_order_sva`` in ``icn_cdc_fifo_sva.sv`` (``a_cdc_*``), ``icn_arb_rr_sva.sv``
 (``a_arb_*``), ``icn_bqm_pick_sva.sv`` and, for all 29 writers, ``a_ev_wait`` in
 ``icn_fe_sva.sv``. The raw reset properties of the FIFO were there already
 (``wr_in_reset_on_raw_reset``, ``rd_in_reset_on_raw_reset``). All of them run and pass in
-``unit-cdc_fifo``, ``unit-common``, ``unit-bqm_pick``, ``unit-bqm`` and ``unit-fe`` on seed 1.
-``tb_top`` binds them too and elaborates with them, but no top-level test has run with them yet.
-In simulation the FIFO's scoreboard holds every queued entry rather than one. The pick's checker
-keeps the bound of N grants at every size, so it fails on traffic like that of ``fair5``, which
-the unit tests do not send.
+``unit-cdc_fifo``, ``unit-common``, ``unit-bqm_pick``, ``unit-bqm``, ``unit-fe``,
+``unit-spur_mac`` and ``unit-trunk_mac`` on seed 1. ``tb_top`` binds them too and elaborates
+with them, but no top-level test has run with them yet. In simulation the FIFO's scoreboard holds
+every queued entry rather than one. The pick's checker is bound with the bound of N - 1 grants
+at every size.
+
+``unit-cdc_fifo`` also sends the stimulus of the earlier counterexample in two ways. A separate
+FIFO replays the 51 steps of the ``short`` trace, one step per nanosecond, with its
+synchronizers set to the plain two-flop delay and its pointers started at zero as in the trace,
+and then runs both clocks freely and passes three entries. The earlier handshake fails it at
+step 50, where the read half leaves reset while the write half runs (``a_cdc_rd_episode`` and
+the replay's own episode check). Three more harnesses, at write to read clock ratios of 1:3.2,
+1.4:1 and 3.2:1, flush the write half, wait until the read half is in ``RD_ACK`` while assert
+is still high, wait zero to three more read edges and reset the read half for less than a read
+cycle, between two read edges. Each checks that the reset landed in that window at least once.
+These random cases did not fail on the earlier handshake, because they need the exact edge order
+of the trace.
 
 Planted faults
 --------------
@@ -1165,16 +1158,11 @@ and drops it from 137.0 ns, and a reset release saves it up to 127.5 ns and drop
 130.0 ns, within the 10 ns the reset takes to end. ``top-cbs`` failed in that run too, and passes
 since the fix of the shaper window (see "Scheduled traffic and shapers").
 
-``make formal`` now fails, at the ``prove`` task of the clock-crossing FIFO (see "Formal"). A
-read reset shorter than a read clock cycle, asserted while the write half waits in ``WR_PING``
-after the read half has acknowledged, lets the write half release twice on the old contents of
-its synchronizers. The halves can then end with the write half running while the read half waits
-in ``RD_ACK`` for a write pointer of zero that never comes, so the FIFO passes nothing until the
-next reset or flush. Entries can also be popped from before both halves were in reset, and a
-fifth entry can be queued. The unit and top-level tests do not reach these states, and the
-concurrent assertions that would catch them pass there. The ``fair5`` task of the buffer
-manager's pick fails too and is not reached by ``make formal``. The checkers added with these
-proofs have run in the unit tests but not yet in a top-level test.
+The reset handshake of the clock-crossing FIFO and the buffer manager's pick were changed after
+that run to fix faults found by the formal proofs (see "Formal"). Their unit tests and the unit
+tests of the ports that use the FIFO passed again on seed 1, but the top-level tests have not
+been run since. The checkers added with the proofs have run in the unit tests but not yet in a
+top-level test.
 
 Forwarding, buffers and streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1184,11 +1172,14 @@ Forwarding, buffers and streams
   client at most N grants to the other clients, so it bounds the share but not the wait in cycles,
   which depends on how often hold comes. The storm of ``unit-bqm`` never holds a pick often enough
   to starve a client, so the starvation is shown by ``unit-bqm_pick`` and not by ``unit-bqm``.
-* The bound of N grants does not hold for ``icn_bqm_pick`` from 5 clients on. A pick made under
-  the previous pointer can move the pointer back, and the formal proof finds 6 grants to others
-  at 5 clients and 8 at 6 (see "Formal"), against N - 1 for a plain round robin. The picks of the
-  buffer manager have 29 to 58 clients, where no bound is proved. The wait in open cycles, proved
-  as 2N - 2 up to 5 clients, holds only while no client withdraws a request that was not granted.
+* The bounds of ``icn_bqm_pick`` (N - 1 grants to others, N + 1 open cycles) are proved up to 8
+  clients. The picks of the buffer manager have 29 to 58 clients, where they are checked only in
+  simulation. The wait in open cycles holds only while no client withdraws a request that was
+  not granted.
+* The release and dequeue picks of the queue manager are built like the earlier buffer manager
+  pick, with the pointer moved past the client granted, so a pick made under the previous pointer
+  may move it back there too. Their checkers allow N grants to others, and no formal proof covers
+  them.
 * A dequeue pick whose queue is busy waits for it (three cycles at most) rather than giving way to
   another reader.
 * A frame of a stream adds 4 to 7 cycles to the frame-end decision stage, and a frame that waits
@@ -1344,11 +1335,15 @@ Checkers and models
 * The Murphi models were not rerun after the RTL of the merge sublayer and FRER was written.
 * Metastability in the FIFO reset handshake is simulated only by a synchronizer model that
   resolves one edge late. The formal model of the FIFO has no metastability beyond the
-  synchronizer flops, and its faults occur without it.
+  synchronizer flops, so the proof never sees the token and the assert bit, or the read state and
+  its token, arrive one edge apart. Only ``unit-cdc_fifo`` covers that.
 
 Coverage and CI
 ~~~~~~~~~~~~~~~
 
+* The unbounded proof of the clock-crossing FIFO (``cdc_fifo.sby``, task ``prove``) takes about
+  four minutes on its own and ran past the five-minute limit inside ``make formal`` under load,
+  so ``make formal`` runs only the FIFO's cover task. The proof is run by hand.
 * The line and branch figures of every file that a unit testbench builds come from the unit
   testbenches only, because ``tb_top`` carries line points only in the files that no unit
   testbench builds (see "Code coverage"). Six RTL files, the top level ``icn_switch`` among them,
