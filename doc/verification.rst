@@ -782,8 +782,7 @@ episode.
 
 The ``normal`` task adds one assumption to ``prove``: a reset or flush of either half starts
 only while both halves run. The ``short`` task checks the 51 steps of the earlier counterexample
-by BMC with the flushes held low. Neither was run to its end on the present handshake, and
-``prove`` covers both.
+by BMC with the flushes held low. Both pass, and ``prove`` covers both.
 
 The ``cover`` task reaches within 80 steps a full FIFO, a followed entry popped behind three
 others, a push dropped while the read half is in reset, a reset of either half shorter than its
@@ -823,16 +822,16 @@ Results
 ~~~~~~~
 
 The run times are wall times on the shared machine at a load average of 8 to 10, from one
-``make formal JOBS=2`` (32 seconds in all) and, for the FIFO's ``prove`` task, from a run on its
-own. A task proves or reaches all of its properties in one run.
+``make formal JOBS=2`` (32 seconds in all) and, for the FIFO's ``prove``, ``normal`` and
+``short`` tasks, from runs on their own. A task proves or reaches all of its properties in one run.
 
 ===========================================  ============  ============  =========  ======  =======
 Properties                                   Task          Engine        Depth      Time    Result
 ===========================================  ============  ============  =========  ======  =======
 FIFO, the table above                        ``prove``     abc pdr       unbounded  282 s   proved
-FIFO, resets and flushes start while both    ``normal``    abc pdr       unbounded  \-      not run
+FIFO, resets and flushes start while both    ``normal``    abc pdr       unbounded  396 s   proved
 halves run
-FIFO, flushes held low, to the depth of the  ``short``     smtbmc yices  51         \-      not run
+FIFO, flushes held low, to the depth of the  ``short``     smtbmc yices  51         486 s   passes
 earlier counterexample
 FIFO covers                                  ``cover``     smtbmc yices  80         15 s    reached
 ``icn_arb_rr``: one-hot grant, only to a     ``prove3``,   abc pdr       unbounded  1 s     proved
