@@ -87,14 +87,23 @@ model-%:
 	    || (grep -v 'thread\|constraints' $(BUILD)/model/$*.log | tail -40; exit 1)
 	@grep -h 'No error found\|states,' $(BUILD)/model/$*.log
 
-# SymbiYosys proofs and covers; a task that does not pass, or runs past five minutes, fails
-FORMAL_TASKS := reassembly:kind reassembly:cover bqm_own:prove bqm_own:bmc bqm_own:cover frer_recovery:prove frer_recovery:cover
+# SymbiYosys proofs and covers; a task that does not pass, or runs past its limit, fails. The
+# limit is five minutes, and 15 for the FIFO proof, which needs about five on an idle machine.
+FORMAL_TASKS := reassembly:kind reassembly:cover
+FORMAL_TASKS += bqm_own:prove bqm_own:bmc bqm_own:cover frer_recovery:prove frer_recovery:cover
+FORMAL_TASKS += arb_rr:prove3 arb_rr:prove4 arb_rr:cover
+FORMAL_TASKS += fe_arb:prove3 fe_arb:prove4 fe_arb:cover
+FORMAL_TASKS += bqm_pick:prove3 bqm_pick:prove4 bqm_pick:fair5 bqm_pick:fair6 bqm_pick:prove8
+FORMAL_TASKS += bqm_pick:cover
+FORMAL_TASKS += cdc_fifo:cover cdc_fifo:prove
+FORMAL_LONG  := cdc_fifo:prove
 
 formal:
 	@mkdir -p $(BUILD)/formal
 	@for task in $(FORMAL_TASKS); do \
 	    name=$${task%%:*}; mode=$${task##*:}; dir=$(BUILD)/formal/$${name}_$$mode; \
-	    TMPDIR=/tmp timeout 300 $(SBY) -f -d $$dir dv/formal/$$name.sby $$mode > $$dir.log 2>&1; \
+	    limit=300; case " $(FORMAL_LONG) " in *" $$task "*) limit=900;; esac; \
+	    TMPDIR=/tmp timeout $$limit $(SBY) -f -d $$dir dv/formal/$$name.sby $$mode > $$dir.log 2>&1; \
 	    rc=$$?; grep -h 'summary: \(engine\|successful\|Elapsed clock\)\|DONE' $$dir.log; \
 	    [ $$rc -eq 0 ] || { tail -20 $$dir.log; exit 1; }; \
 	done

@@ -1018,6 +1018,155 @@ length of 8, a reset timeout and the watched number passing a second time, in ab
 assertions, with a ghost of every function's recovery state run on the operations in stage 2,
 and runs in ``unit-frer`` and the top-level tests.
 
+Clock-crossing FIFO
+~~~~~~~~~~~~~~~~~~~
+
+``cdc_fifo.sby`` checks ``icn_cdc_fifo`` at ``PTR_W`` 2 (four entries) in the multiclock mode of
+Yosys. Both clocks, both raw resets, both flushes, the push and pop enables and the data are free
+inputs sampled at every step of the global formal clock. A clock edge is a step where its clock
+is high after a low step, so either half can stall or run any number of edges ahead of the
+other, and a reset can be asserted or released at any step, inside the reset handshake too and
+between two edges of its own clock. A flop takes the value its input had in the step before its
+edge. Both raw resets are asserted in the first step and are free after it. Entries are one bit
+wide. That is enough, because the harness chooses the data of every entry and can always give
+the entry it follows a value that the others do not have.
+
+Each ``icn_sync`` is modelled as it is, two flops in the destination clock. The model has no
+metastability beyond that flop delay: a synchronizer bit never resolves late, so the multi-bit
+crossings arrive whole.
+
+The harness counts the entries queued since both halves were last in reset at the same time,
+and follows one entry of its own choice from its push to its pop. Such an overlap drops every
+queued entry, which covers the entries the write half pushes before it has seen a reset of the
+read half. The properties, with these names in the harness:
+
+==================  =============================================================================
+Property            Statement
+==================  =============================================================================
+``a_visible``       a pop finds at least one queued entry, so no entry is read before it was written
+``a_no_overfill``   no more than four entries are ever queued
+``a_order``         the entry followed is popped with its own data after exactly the entries
+                    queued ahead of it, so none is lost, duplicated or reordered between resets
+``a_*_raw_reset``   a half is in reset in every step its raw reset is low
+``a_*_episode``     a half that enters reset leaves it only after both halves were in reset at
+                    the same time
+``a_*_cleared``     a half leaves reset with its binary and gray pointers at zero
+``a_no_stall``      the halves never reach a state that neither leaves without a new reset or
+                    flush: the read half in ``RD_ACK`` with a nonzero write pointer in both its
+                    synchronizer stages, and the write half running with a nonzero pointer while
+                    both stages of its synchronizers show ``RD_ACK`` and a read pointer of zero
+==================  =============================================================================
+
+The ``prove`` task proves every property above. The earlier handshake proved a round trip of a
+ping bit rather than the episode, and ``prove`` failed on it. After a read reset of one step,
+between two read clock edges while the write half waited for the echo, the write half released
+on the echo and ``RD_ACK`` still in its synchronizers, started a new episode with the same ping,
+and released again on the old echo. The read half then left reset while the write half ran
+(``a_rd_episode``, 50 steps with the flushes held low), or waited in ``RD_ACK`` for a write
+pointer of zero that never came (``a_no_stall``, 54 steps). With flushes free, abc pdr also
+reached a pop of a discarded entry, a fifth queued entry and a wrong entry popped. The episode
+token (see "FIFO reset handshake" in the microarchitecture) removes both releases on stale
+state, and a write half that sees the read half in ``RD_ACK`` while it runs starts a new
+episode.
+
+The ``normal`` task adds one assumption to ``prove``: a reset or flush of either half starts
+only while both halves run. The ``short`` task checks the 51 steps of the earlier counterexample
+by BMC with the flushes held low. Both pass, and ``prove`` covers both.
+
+The ``cover`` task reaches within 80 steps a full FIFO, a followed entry popped behind three
+others, a push dropped while the read half is in reset, a reset of either half shorter than its
+clock cycle followed by a checked pop, and a raw reset of either half inside the other half's
+handshake followed by a checked pop.
+
+Arbiters
+~~~~~~~~
+
+``arb_rr.sby`` checks ``icn_arb_rr`` with free requests and advance, and ``bqm_pick.sby`` checks
+``icn_bqm_pick`` with free requests, enable and hold. ``icn_fe`` fixes its writers at 29, so
+``fe_arb.sby`` checks a copy of its stage A around an ``icn_arb_rr`` at 3 and 4 writers, with
+the move of the stage's frame left free because it depends on the queues and the frame info port
+behind it. Writers hold an event until it is taken. The bounds count grants to other clients
+while a client keeps its request, because the advance, the move out of stage A, a low enable or
+hold can each hold off every grant for as long as they last.
+
+==================  ==========================================================================
+Unit                Bound
+==================  ==========================================================================
+``icn_arb_rr``      a requester sees at most N - 1 grants taken by others before its own
+``icn_fe`` stage A  a writer sees at most N - 1 events of other writers taken before its own
+``icn_bqm_pick``    a client sees at most N - 1 grants to other clients before its own. It is
+                    granted within N + 1 open cycles (enable high and hold low), its grant
+                    included, as long as no client withdraws a request that was not granted.
+==================  ==========================================================================
+
+A cover reaches each bound, so none is loose. The pick's bounds are proved at 3, 4, 5, 6 and 8
+clients. The bound in cycles needs its condition. When a picked client drops its request, the
+pick gives no grant and moves on, and clients that keep doing so can hold the pick away from a
+waiting client for ever, with no grant to anyone. The earlier pick moved its pointer past the
+client granted, and a pick made under the previous pointer could move it back, so at 5 clients a
+waiting client saw 6 grants to others and at 6 clients 8. The ``fair5`` and ``fair6`` tasks keep
+those two sizes.
+
+Results
+~~~~~~~
+
+The run times are wall times on the shared machine at a load average of 8 to 10, from one
+``make formal JOBS=2`` (32 seconds in all) and, for the FIFO's ``prove``, ``normal`` and
+``short`` tasks, from runs on their own. A task proves or reaches all of its properties in one run.
+
+===========================================  ============  ============  =========  ======  =======
+Properties                                   Task          Engine        Depth      Time    Result
+===========================================  ============  ============  =========  ======  =======
+FIFO, the table above                        ``prove``     abc pdr       unbounded  282 s   proved
+FIFO, resets and flushes start while both    ``normal``    abc pdr       unbounded  396 s   proved
+halves run
+FIFO, flushes held low, to the depth of the  ``short``     smtbmc yices  51         486 s   passes
+earlier counterexample
+FIFO covers                                  ``cover``     smtbmc yices  80         15 s    reached
+``icn_arb_rr``: one-hot grant, only to a     ``prove3``,   abc pdr       unbounded  1 s     proved
+requester, its index, wait of N - 1 grants   ``prove4``
+``icn_arb_rr``, cover of the wait            ``cover``     smtbmc yices  12         1 s     reached
+stage A: one event taken, only a valid       ``prove3``,   abc pdr       unbounded  1 s     proved
+one, wait of N - 1 events                    ``prove4``
+stage A, cover of the wait                   ``cover``     smtbmc yices  12         1 s     reached
+``icn_bqm_pick``: one-hot pick and grant,    ``prove3``,   abc pdr       unbounded  1 s     proved
+only to a requester, only when open, not     ``prove4``,
+twice in a row, wait of N - 1 grants and of  ``fair5``,
+N + 1 open cycles                            ``fair6``,
+                                             ``prove8``
+``icn_bqm_pick``, covers of both waits at 5  ``cover``     smtbmc yices  20         1 s     reached
+===========================================  ============  ============  =========  ======  =======
+
+The FIFO's ``prove`` task is not in ``make formal``. Most of its time goes into ``a_visible``,
+``a_order`` and ``a_rd_episode``, whose invariants abc pdr finds together. It took 282 seconds
+on its own. With the assertions ORed into one output (``abc orpos; pdr``) two runs took 242 and
+306 seconds, so that gains nothing reliable. Inside ``make formal`` at a load average of 9 the
+task ran past the five-minute limit, so it is run on its own with ``sby``, like ``normal`` and
+``short``.
+
+Every property is written again as a concurrent assertion in the bound checker of its unit:
+``icn_cdc_fifo_order_sva`` in ``icn_cdc_fifo_sva.sv`` (``a_cdc_*``), ``icn_arb_rr_sva.sv``
+(``a_arb_*``), ``icn_bqm_pick_sva.sv`` and, for all 29 writers, ``a_ev_wait`` in
+``icn_fe_sva.sv``. The raw reset properties of the FIFO were there already
+(``wr_in_reset_on_raw_reset``, ``rd_in_reset_on_raw_reset``). All of them run and pass in
+``unit-cdc_fifo``, ``unit-common``, ``unit-bqm_pick``, ``unit-bqm``, ``unit-fe``,
+``unit-spur_mac`` and ``unit-trunk_mac`` on seed 1. ``tb_top`` binds them too and elaborates
+with them, but no top-level test has run with them yet. In simulation the FIFO's scoreboard holds
+every queued entry rather than one. The pick's checker is bound with the bound of N - 1 grants
+at every size.
+
+``unit-cdc_fifo`` also sends the stimulus of the earlier counterexample in two ways. A separate
+FIFO replays the 51 steps of the ``short`` trace, one step per nanosecond, with its
+synchronizers set to the plain two-flop delay and its pointers started at zero as in the trace,
+and then runs both clocks freely and passes three entries. The earlier handshake fails it at
+step 50, where the read half leaves reset while the write half runs (``a_cdc_rd_episode`` and
+the replay's own episode check). Three more harnesses, at write to read clock ratios of 1:3.2,
+1.4:1 and 3.2:1, flush the write half, wait until the read half is in ``RD_ACK`` while assert
+is still high, wait zero to three more read edges and reset the read half for less than a read
+cycle, between two read edges. Each checks that the reset landed in that window at least once.
+These random cases did not fail on the earlier handshake, because they need the exact edge order
+of the trace.
+
 Planted faults
 --------------
 
@@ -1307,34 +1456,21 @@ and drops it from 137.0 ns, and a reset release saves it up to 127.5 ns and drop
 130.0 ns, within the 10 ns the reset takes to end. ``top-cbs`` failed in that run too, and passes
 since the fix of the shaper window (see "Scheduled traffic and shapers").
 
-``top-fit_verify`` and ``top-fit_preempt`` drive the two waits that the fit check of the design
-leaves out (see "Scheduled traffic and shapers"), and are listed in ``dv/tests/known_issues.txt``
-until the design follows "Fit check and hold" of the interface specification. On the present
-design ``top-fit_preempt`` (seed 1, 127 us simulated) fails as it should. No hold rises ahead of
-the SetGateStates close, the continuation after the express frame is on the wire from 2,669 to
-9,030 ns after the window opened, against a close at 8,832 ns, ``TX_OVERRUN`` of trunk 12 is 1,
-and ``MM_HOLD`` is 0 where the model expects 2. A first version of ``top-fit_verify`` held two
-spurs with a 300-byte frame while the verify or respond fell due, and it passed on the present
-design. The control mPacket went first and the class 7 frame was held for the next window, so a
-verify or respond that is due before the frame is chosen never made it overrun. The test now
-sweeps the fall across the frame's way from its reader on trunk 12, and this version has not
-been run on the present design.
+``top-fit_verify`` and ``top-fit_preempt`` drive the two waits that the fit check once left out
+(see "Scheduled traffic and shapers"). On the design before the fit change ``top-fit_preempt``
+(seed 1, 127 us simulated) failed as it should. No hold rose ahead of the SetGateStates close, the
+continuation after the express frame was on the wire from 2,669 to 9,030 ns after the window
+opened, against a close at 8,832 ns, ``TX_OVERRUN`` of trunk 12 was 1, and ``MM_HOLD`` was 0
+where the model expected 2. A first version of ``top-fit_verify`` held two spurs with a 300-byte
+frame while the verify or respond fell due, and it passed on that design, because the control
+mPacket went first and the class 7 frame took the next window. The present version sweeps the
+fall across the frame's way from its reader on trunk 12, and it was not run on that design.
 
-Both tests pass (seed 1) on the design with the fit change, merged with this testbench for a
-trial run. ``top-fit_preempt`` simulated 129 us, and its class 0 frame came in four mPackets, the
-last ending 1,798 ns after the close. ``top-fit_verify`` simulated 977 us. A respond or verify due
-up to 20 ns before the opening went first and the class 7 frame took the next window, and from
-10 ns after the opening on the frame went first and the control mPacket followed it directly.
-Neither test counted ``TX_OVERRUN``, and the model reported no error. On the same trial build
-``top-gate_cases`` (3 ms simulated, 8.5 minutes), ``top-gate_spur`` (3 ms, 7.8 minutes) and
-``top-cbs`` (4 ms, 10 minutes) pass with the model's hold ahead of preemptable closes and the new
-``TX_OVERRUN`` checks. ``top-gates``, ``top-blocking`` and ``top-preempt_*`` were not run with
-these checks on either design.
-
-The reference model follows the new rule, so on the present design it also disagrees with every
-test in which a SetGateStates entry or a swap closes a preemptable class, because no hold rises
-ahead of such a close. These are ``top-gates``, ``top-gate_cases`` and ``top-gate_spur``, none of
-which was run on the present design with this model.
+The reset handshake of the clock-crossing FIFO and the buffer manager's pick were changed after
+that run to fix faults found by the formal proofs (see "Formal"). Their unit tests and the unit
+tests of the ports that use the FIFO passed again on seed 1, but the top-level tests have not
+been run since. The checkers added with the proofs have run in the unit tests but not yet in a
+top-level test.
 
 Forwarding, buffers and streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1342,9 +1478,16 @@ Forwarding, buffers and streams
 * The allocation, link and frame-info picks of the buffer manager and the release and dequeue
   picks of its queue manager keep a pick until it is granted. Their bound check allows a waiting
   client at most N grants to the other clients, so it bounds the share but not the wait in cycles,
-  which depends on how often hold comes. No cycle bound is documented for these picks. The storm
-  of ``unit-bqm`` never holds a pick often enough to starve a client, so the starvation is shown
-  by ``unit-bqm_pick`` and not by ``unit-bqm``.
+  which depends on how often hold comes. The storm of ``unit-bqm`` never holds a pick often enough
+  to starve a client, so the starvation is shown by ``unit-bqm_pick`` and not by ``unit-bqm``.
+* The bounds of ``icn_bqm_pick`` (N - 1 grants to others, N + 1 open cycles) are proved up to 8
+  clients. The picks of the buffer manager have 29 to 58 clients, where they are checked only in
+  simulation. The wait in open cycles holds only while no client withdraws a request that was
+  not granted.
+* The release and dequeue picks of the queue manager are built like the earlier buffer manager
+  pick, with the pointer moved past the client granted, so a pick made under the previous pointer
+  may move it back there too. Their checkers allow N grants to others, and no formal proof covers
+  them.
 * A dequeue pick whose queue is busy waits for it (three cycles at most) rather than giving way to
   another reader.
 * A frame of a stream adds 4 to 7 cycles to the frame-end decision stage, and a frame that waits
@@ -1588,8 +1731,18 @@ Checkers and models
   when a later learn has changed the same bucket. ``top-reset_rx_end`` keeps the other ports quiet,
   so it never meets this case.
 * The Murphi models were not rerun after the RTL of the merge sublayer and FRER was written.
+* The episode tokens of the FIFO reset handshake (``wr_token_q`` and ``rd_token_q``) have no
+  reset, against the rule that all control state is reset. The proof starts them at any value
+  and holds for every one, but a four-state simulation from X, such as the gate-level check,
+  would start them unknown and never leave reset. With a reset on both tokens the proof fails,
+  because a read half can take a request raised before a flush as its own and leave on a release
+  that its synchronizer still holds (three handshakes with reset tokens were tried, and each
+  failed within 64 steps). The acknowledge must name the request it answers, and that handshake
+  has not been written.
 * Metastability in the FIFO reset handshake is simulated only by a synchronizer model that
-  resolves one edge late. The handshake has no Murphi model yet.
+  resolves one edge late. The formal model of the FIFO has no metastability beyond the
+  synchronizer flops, so the proof never sees the token and the assert bit, or the read state and
+  its token, arrive one edge apart. Only ``unit-cdc_fifo`` covers that.
 * The reference model checks a preemptable frame that starts as hold falls only for having
   fitted at some moment after it arrived or after the preemptable frame before it ended, because
   the interface specification lets a frame chosen before hold rose wait behind express frames, a
@@ -1611,6 +1764,9 @@ Checkers and models
 Coverage and CI
 ~~~~~~~~~~~~~~~
 
+* The unbounded proof of the clock-crossing FIFO (``cdc_fifo.sby``, task ``prove``) takes about
+  four minutes on its own and ran past the five-minute limit inside ``make formal`` under load,
+  so ``make formal`` runs only the FIFO's cover task. The proof is run by hand.
 * The line and branch figures of every file that a unit testbench builds come from the unit
   testbenches only, because ``tb_top`` carries line points only in the files that no unit
   testbench builds (see "Code coverage"). Six RTL files, the top level ``icn_switch`` among them,
