@@ -75,15 +75,13 @@ found by reading that no test drives yet, are listed in `doc/verification.rst`.
 | Cover points of the test plan hit, every unit and top-level test | all 49 | 48 of 49; the request on a frame's last nibble is not hit on seed 1 | `make coverage` |
 | CI run, `.ci/run` from a clean clone on 8 cores | about 30 minutes, and about 200 minutes of CPU time | 75 minutes before the run-time changes of the verification plan (11 for lint, elab and the `tb_top` build, 58 for the tests, 8 for formal and mutants), with 474 minutes of CPU time in the tests. Not measured after them, because the shared machine stayed at a load average of 10 to 16. The changes take an estimated 75 minutes of CPU time off the tests (`top-smoke` 9 to 12 % faster, 16.5 ms less simulated time), so the aim is still missed | `.ci/run` before the changes, `make top-smoke` and the runs listed in the verification plan after them |
 | Core clock, worst setup slack of each of 14 core units synthesized alone at the slow corner (ideal clock, no placement, 30 % of the cycle outside the unit's ports) | 400 MHz | met by every unit: worst +0.40 ns (`icn_fe`, port to port), worst register to register +1.22 ns (`icn_time`); see the synthesis README | `make synth-units` |
-| Core clock, worst setup slack at the slow corner after synthesis, before placement | 400 MHz | not measured on this design: two full-size runs were started and neither finished (the second ended in ABC mapping after more than two hours); best figure +1.35 ns on the design before preemption | `make synth` |
-| Standard cells after full-size synthesis | none stated | not measured, same runs | `make synth` |
-| RAM macros after full-size synthesis | none stated | not measured, same runs | `make synth` |
+| Core clock, worst setup slack at the slow corner after full-size synthesis, before placement (ideal clocks, fanout trees of `BUFx4` above 24 loads) | 400 MHz | met: +1.34 ns, no failing endpoint; worst path from one writer's end-event slot pointer to another writer's slots, 25 cells | `make synth` |
+| Cells after full-size synthesis | none stated | 1,371,957 (206,827 of them flops), 335,386 um2 with the macros; per unit in the synthesis README | `make synth` |
+| RAM macros after full-size synthesis | none stated | 40 `fakeram7_2048x39` and 42 `fakeregfile_128x64`, 145,712 um2 | `make synth` |
 
 The top-level figures are printed by `make test` (`blocking_spur_ns`, `timestamp_worst_cycles`,
 `frer_duplicates`, `frer_losses`). A test that fails is listed with its reason in
-`dv/tests/known_issues.txt` and in the known-issues list of `doc/verification.rst`. The last
-full-size synthesis, of the design before frame preemption, gates, timestamps and the stream
-units were added, met 400 MHz with +1.35 ns of setup slack before placement.
+`dv/tests/known_issues.txt` and in the known-issues list of `doc/verification.rst`.
 
 ## Documents
 
@@ -109,7 +107,7 @@ make lint elab test coverage formal mutants
 | `make lint` | Verilator `-Wall` and slang on the full-size build and on the layout configuration (4 spurs, 1 trunk), with every waiver and its reason in `rtl/lint.vlt` and `rtl/lint_layout.vlt` |
 | `make elab` | Yosys reads the design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | the reference model's own test, the register header check, every unit testbench and every top-level test, ending with `N passed, N failed` |
-| `make formal` | SymbiYosys proofs of reassembly at two ports (fragment-count order, nothing lost or duplicated), unbounded by k-induction, and their cover run |
+| `make formal` | SymbiYosys proofs, each with a cover run: reassembly at two ports (fragment-count order, nothing lost or duplicated), the clock-crossing FIFO with both clocks free and resets at any moment (order, no loss or duplication, reset episodes), packet-buffer ownership, FRER recovery exactly once, and the wait bounds of the round-robin arbiter, the frame-end event arbitration and the buffer manager's pick; the verification plan gives each property, its depth and run time |
 | `make coverage` | line and branch coverage of the RTL from the unit testbenches, and the hits of the test plan's cover points from every test, out of the data `make test` leaves, with every exclusion and its reason in `dv/coverage/exclusions.txt` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/equiv` |
 | `make model` | the Murphi models of the merge link and the FRER pipeline (outside CI) |

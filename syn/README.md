@@ -81,11 +81,15 @@ timed as usual (recovery and removal).
 | `high_fanout_nets.txt` | nets that were given a buffer tree before timing |
 | `worst_paths_full.txt` | full OpenSTA reports of the worst paths |
 | `check_setup.txt` | unclocked registers, unconstrained endpoints, loops |
+| `area_by_unit.txt` | cells, flops and area of each child unit of `icn_switch`, every instance summed |
+| `area_by_module.txt` | the same for the innermost unit of every cell |
+| `macros.txt` | RAM macros by kind, with their area |
 
-The netlist is flat, but the instance names keep their hierarchy, and the script maps each
-prefix back to its module through the RTLIL that synthesis writes (for example
-`u_bqm.u_qm` is `icn_bqm_qm`). The logic depth counts the cells between the launching flop
-or macro and the capturing pin.
+Synthesis keeps the larger modules as netlist modules (see "Synthesis settings"), so
+`syn/flatten.tcl` first writes a flat copy of the netlist (`build/synth/flat.v`), in which the
+instance names keep their hierarchy. The script maps each prefix back to its module through the
+RTLIL that synthesis writes (for example `u_bqm.u_qm` is `icn_bqm_qm`). The logic depth counts
+the cells between the launching flop or macro and the capturing pin.
 
 Synthesis does not buffer large fanouts. The core reset alone reaches about 14,000 flops, and
 unbuffered it would show a recovery slack near -90 ns. Before timing, the script therefore
@@ -101,13 +105,75 @@ through `icn_ram_sp` or `icn_ram_1r1w`, which tile `fakeram7_2048x39` and
 written as a plain register array.
 
 The slang frontend reads the RTL. Full adders are left to ABC (`ADDER_MAP_FILE` is empty),
-and `SYNTH_ARGS` keeps the flow default, since `-noabc` gave slightly less slack and more
-cells on ASAP7. Yosys runs with `TMPDIR=/tmp` because ABC can hang otherwise. The full-size
-build takes about 15 minutes on one core.
+`SYNTH_ARGS` is `-noabc`, which drops the generic ABC pass inside `synth` but keeps the
+mapping to ASAP7 cells, and Yosys runs with `TMPDIR=/tmp` because ABC can hang otherwise.
+
+Synthesis is hierarchical (`SYNTH_HIERARCHICAL = 1`). Every module whose estimated size is
+above `SYNTH_MINIMUM_KEEP_SIZE` (2,000 NAND2 equivalents) stays a module of the netlist and is
+mapped by ABC on its own, and smaller modules are flattened into their parent. An earlier flat
+run with the flow's default `SYNTH_ARGS` had not finished its ABC mapping after more than two
+hours, while the hierarchical run with `-noabc` maps 304 modules in about an hour. Which of
+the two settings saves more was not measured apart. slang gives every instance its own module, so the 15 schedulers are
+still mapped 15 times. The last `make synth` took 65 minutes for Yosys (64 of them in the
+mapping step, one core, 5.0 GB at its peak) and about 10 minutes more for the flat copy and the
+timing script, on a machine shared with other builds.
+
+Cells of a module below the keep size that sits directly under `icn_switch` lose their instance
+prefix in mapping, apart from their flops. Their logic is therefore counted under `icn_switch`
+in `area_by_unit.txt`, which is why the writers show only their flops there.
+
+## Full-size results
+
+These figures are from `make synth` on the present design. Timing is at the slow corner before
+placement, as described above, and the macros are counted in the cells and the area.
+
+| Figure | Result |
+| --- | --- |
+| Worst setup slack, `clk_core` (2.5 ns) | +1,342.8 ps, no failing endpoint |
+| Worst setup slack, line clocks | +1,964.8 ps (`gmii_rx_clk`), others larger |
+| Worst path | `g_path[1].g_on.u_writer.wr_slot_rptr_q` to the end-event slots of the preemptable writer of port 5, 25 cells |
+| Cells | 1,371,957 |
+| Flops | 206,827 |
+| Area | 335,386 um2, of which 145,712 um2 are macros |
+| RAM macros | 40 `fakeram7_2048x39`, 42 `fakeregfile_128x64` |
+
+Cells and area per unit, every instance of a unit summed (`area_by_unit.txt`):
+
+| Unit | Instances | Cells | Flops | Area (um2) | Macros |
+| --- | --- | --- | --- | --- | --- |
+| `icn_bqm` | 1 | 85,051 | 14,020 | 122,484 | 34 |
+| `icn_sched` | 15 | 639,050 | 72,309 | 88,205 | 15 |
+| `icn_spur_port` | 12 | 135,575 | 28,944 | 21,210 | 0 |
+| `icn_fwd` | 1 | 10,056 | 1,756 | 18,205 | 5 |
+| `icn_qci` | 1 | 105,796 | 17,777 | 17,213 | 9 |
+| `icn_bqm_reader` | 29 | 111,098 | 21,444 | 16,019 | 0 |
+| `icn_ts` | 1 | 36,788 | 6,288 | 11,746 | 2 |
+| `icn_hdr` | 1 | 76,283 | 10,669 | 10,550 | 0 |
+| `icn_bqm_writer` | 29 | 17,617 | 17,617 | 6,443 | 0 |
+| `icn_switch` (logic flattened into the top) | 1 | 61,973 | 0 | 5,430 | 0 |
+| `icn_frer` | 1 | 12,448 | 2,080 | 4,221 | 9 |
+| `icn_trunk_port` | 2 | 24,685 | 5,128 | 3,808 | 0 |
+| `icn_fe` | 1 | 18,464 | 3,086 | 2,518 | 0 |
+| `icn_mib` | 1 | 8,285 | 1,119 | 2,212 | 4 |
+| `icn_reassembly` | 1 | 11,489 | 1,928 | 1,677 | 0 |
+| `icn_host` | 1 | 2,722 | 417 | 1,473 | 4 |
+| `icn_regs` | 1 | 8,462 | 1,252 | 1,091 | 0 |
+| `icn_time` | 1 | 4,280 | 823 | 670 | 0 |
+| `icn_sched_regs` | 1 | 1,813 | 148 | 205 | 0 |
+| others (`icn_tick`, 99 `icn_reset_sync`) | 100 | 22 | 22 | 8 | 0 |
+
+The schedulers hold nearly half of the cells. Inside them (`area_by_module.txt`, 15 instances
+each) the gate window has 28,845 flops and 32,502 um2, the scheduler configuration 24,615
+flops and 24,148 um2, and the shapers 5,160 flops and 14,346 um2. The configuration keeps, for
+every shaper, the limit margins that the register block computes on a write, next to the slopes
+and limits themselves, so that the credit step only compares. These are copies made for timing.
+The gate window keeps the next events of the list in flops, which the fit check and hold read
+every cycle. Moving either into a register-file macro was not tried, and the figures above are
+the cost of keeping them in flops.
 
 ## Unit timing
 
-The full-size run takes hours, so `make synth-units` gives a figure per unit in minutes. Yosys
+The full-size run takes more than an hour, so `make synth-units` gives a figure per unit in minutes. Yosys
 elaborates the full-size `icn_switch` once with slang and the include path of
 `rtl/icn_switch.f`, and then synthesizes each unit from its own instance, so every unit gets
 exactly the parameters the top gives it. Port units are taken from trunk 0 (the scheduler of
