@@ -173,8 +173,8 @@ the cost of keeping them in flops.
 
 ## Unit timing
 
-The full-size run takes more than an hour, so `make synth-units` gives a figure per unit in minutes. Yosys
-elaborates the full-size `icn_switch` once with slang and the include path of
+The full-size run takes more than an hour, so `make synth-units` gives a figure per unit in
+minutes. Yosys elaborates the full-size `icn_switch` once with slang and the include path of
 `rtl/icn_switch.f`, and then synthesizes each unit from its own instance, so every unit gets
 exactly the parameters the top gives it. Port units are taken from trunk 0 (the scheduler of
 path 12 and the merge sublayer of `g_trunk[0]`). Mapping uses the libraries, the dont-use list
