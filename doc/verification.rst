@@ -1650,12 +1650,14 @@ Frame preemption
 Timing and synthesis
 ~~~~~~~~~~~~~~~~~~~~
 
-* ``make synth`` of the feature-complete design was started twice, the second time with the
-  packet buffer's bank registers, and neither run finished. The second ended in Yosys's ABC
-  mapping after more than two hours on a loaded machine. The full-size timing figure, the cell and
-  macro counts and ``make gate`` on the new netlist are therefore missing, and the best figure is
-  still the +1.35 ns of setup slack before placement of the design before frame preemption. The
-  gate-level testbench, with its new flood step, was run only on the RTL in Icarus.
+* ``make synth`` of the present design finishes and meets 400 MHz at the slow corner before
+  placement, with +1.34 ns of setup slack and no failing endpoint (synthesis README, "Full-size
+  results"). That netlist is of the design before the latest changes: the fit check's hold ahead
+  of preemptable closes and the verify and respond wait, the merged counter events, the table
+  sizes as top parameters, the FIFO reset handshake and the buffer manager's pick. Those units
+  were timed alone after their changes (``make synth-units``), and every one met 2.5 ns, but the
+  full-size figure does not include them. ``make gate`` did not run on the full-size netlist, because Icarus ran out of the
+  12 GB it was given while compiling the 1.37 million cells (see "Gate-level check" below).
 * After placement the packet buffer's write enable reached 24 macros across about 400 um with only
   0.21 ns of slack (``make pnr``, before clock tree and routing). Every bank now registers its own
   copy of the access, but the layout build has not been rerun to confirm the gain.

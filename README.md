@@ -75,7 +75,7 @@ found by reading that no test drives yet, are listed in `doc/verification.rst`.
 | Cover points of the test plan hit, every unit and top-level test | all 49 | 48 of 49; the request on a frame's last nibble is not hit on seed 1 | `make coverage` |
 | CI run, `.ci/run` from a clean clone on 8 cores | about 30 minutes, and about 200 minutes of CPU time | 75 minutes before the run-time changes of the verification plan (11 for lint, elab and the `tb_top` build, 58 for the tests, 8 for formal and mutants), with 474 minutes of CPU time in the tests. Not measured after them, because the shared machine stayed at a load average of 10 to 16. The changes take an estimated 75 minutes of CPU time off the tests (`top-smoke` 9 to 12 % faster, 16.5 ms less simulated time), so the aim is still missed | `.ci/run` before the changes, `make top-smoke` and the runs listed in the verification plan after them |
 | Core clock, worst setup slack of each of 14 core units synthesized alone at the slow corner (ideal clock, no placement, 30 % of the cycle outside the unit's ports) | 400 MHz | met by every unit: worst +0.40 ns (`icn_fe`, port to port), worst register to register +1.22 ns (`icn_time`); see the synthesis README | `make synth-units` |
-| Core clock, worst setup slack at the slow corner after full-size synthesis, before placement (ideal clocks, fanout trees of `BUFx4` above 24 loads) | 400 MHz | met: +1.34 ns, no failing endpoint; worst path from one writer's end-event slot pointer to another writer's slots, 25 cells | `make synth` |
+| Core clock, worst setup slack at the slow corner after full-size synthesis, before placement (ideal clocks, fanout trees of `BUFx4` above 24 loads) | 400 MHz | met on the design before its latest changes (see the synthesis README): +1.34 ns, no failing endpoint; worst path from one writer's end-event slot pointer to another writer's slots, 25 cells | `make synth` |
 | Cells after full-size synthesis | none stated | 1,371,957 (206,827 of them flops), 335,386 um2 with the macros; per unit in the synthesis README | `make synth` |
 | RAM macros after full-size synthesis | none stated | 40 `fakeram7_2048x39` and 42 `fakeregfile_128x64`, 145,712 um2 | `make synth` |
 

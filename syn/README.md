@@ -124,7 +124,9 @@ in `area_by_unit.txt`, which is why the writers show only their flops there.
 
 ## Full-size results
 
-These figures are from `make synth` on the present design. Timing is at the slow corner before
+These figures are from `make synth` on the design before its latest changes (the fit check's
+hold ahead of preemptable closes, the merged counter events, the table-size parameters, the
+FIFO reset handshake and the buffer manager's pick). Timing is at the slow corner before
 placement, as described above, and the macros are counted in the cells and the area.
 
 | Figure | Result |
