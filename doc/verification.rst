@@ -1654,9 +1654,11 @@ Timing and synthesis
   placement, with +1.34 ns of setup slack and no failing endpoint (synthesis README, "Full-size
   results"). That netlist is of the design before the latest changes: the fit check's hold ahead
   of preemptable closes and the verify and respond wait, the merged counter events, the table
-  sizes as top parameters, the FIFO reset handshake and the buffer manager's pick. Those units
-  were timed alone after their changes (``make synth-units``), and every one met 2.5 ns, but the
-  full-size figure does not include them. ``make gate`` did not run on the full-size netlist, because Icarus ran out of the
+  sizes as top parameters, the FIFO reset handshake and the buffer manager's pick. The gate
+  window, the merge sublayer, reassembly, the MIB, a port's event queue and the queue manager
+  were timed alone after these changes (``make synth-units`` or the same script on one unit),
+  and each met 2.5 ns. The units that took the table-size parameters and the FIFO were not
+  timed again, and the full-size figure includes none of these changes. ``make gate`` did not run on the full-size netlist, because Icarus ran out of the
   12 GB it was given while compiling the 1.37 million cells (see "Gate-level check" below).
 * After placement the packet buffer's write enable reached 24 macros across about 400 um with only
   0.21 ns of slack (``make pnr``, before clock tree and routing). Every bank now registers its own
