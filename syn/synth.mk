@@ -55,14 +55,20 @@ pnr: flow-home
 	$(call syn_orfs,$(PNR_BUILD),layout,)
 	$(call syn_orfs,$(PNR_BUILD),layout,elapsed)
 
-# Gate-level reset check on the full-size netlist from make synth
+# Gate-level reset check on the netlist of make synth, or with GATE_CONFIG=layout on the layout
+# build's netlist from make pnr, which Icarus can hold in memory
+GATE_CONFIG ?= full
 GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+gate_netlist_full   = $(SYN_BUILD)/results/asap7/icn_switch_full/base/1_2_yosys.v
+gate_netlist_layout = $(PNR_BUILD)/results/asap7/icn_switch_layout/base/1_2_yosys.v
+gate_params_layout  = $(foreach name,NUM_SPUR NUM_TRUNK,-P tb_gate.$(name)=$(shell \
+                          awk '$$1 == "$(name)" { print $$2 }' syn/layout_params))
 
 gate: flow-home
 	mkdir -p $(BUILD)/gate
-	$(IVERILOG) -g2012 -o $(BUILD)/gate/tb_gate.vvp -s tb_gate \
-	    dv/gate/tb_gate.v $(SYN_BUILD)/results/asap7/icn_switch_full/base/1_2_yosys.v \
+	$(IVERILOG) -g2012 -o $(BUILD)/gate/tb_gate.vvp -s tb_gate $(gate_params_$(GATE_CONFIG)) \
+	    dv/gate/tb_gate.v $(gate_netlist_$(GATE_CONFIG)) \
 	    rtl/macros/fakeram7_2048x39.v rtl/macros/fakeregfile_128x64.v $(GATE_CELLS) \
 	    > $(BUILD)/gate/build.log 2>&1 || (tail -20 $(BUILD)/gate/build.log; exit 1)
 	cd $(BUILD)/gate && $(VVP) -n tb_gate.vvp > run.log 2>&1; rc=$$?; \

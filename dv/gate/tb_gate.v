@@ -2,10 +2,11 @@
 // then floods one frame from trunk 0 as in the trunk-to-trunk step of top-smoke
 `timescale 1ns / 1ps
 
-module tb_gate;
+module tb_gate #(
+    parameter NUM_SPUR  = 12,
+    parameter NUM_TRUNK = 2
+);
 
-  localparam NUM_SPUR = 12;
-  localparam NUM_TRUNK = 2;
   localparam CORE_HALF = 1.25;
   localparam MII_HALF = 200.0;
   localparam GMII_HALF = 4.0;
@@ -61,6 +62,9 @@ module tb_gate;
   reg [7:0] trunk_rxd = 8'h00;
   reg trunk_rx_dv = 1'b0;
 
+  // trunk 0 drives, any other trunk is idle
+  wire [8*NUM_TRUNK-1:0] trunk_rxd_all = trunk_rxd;
+  wire [NUM_TRUNK-1:0] trunk_rx_dv_all = trunk_rx_dv;
   wire [4*NUM_SPUR-1:0] mii_txd;
   wire [NUM_SPUR-1:0] mii_tx_en;
   wire [NUM_SPUR-1:0] mii_tx_er;
@@ -91,8 +95,8 @@ module tb_gate;
       .rst_spur_rx_n ({NUM_SPUR{rst_n}}),
       .rst_spur_tx_n ({NUM_SPUR{rst_n}}),
       .gmii_rx_clk   (gmii_rx_clk),
-      .gmii_rxd      ({{8 * (NUM_TRUNK - 1) {1'b0}}, trunk_rxd}),
-      .gmii_rx_dv    ({{(NUM_TRUNK - 1) {1'b0}}, trunk_rx_dv}),
+      .gmii_rxd      (trunk_rxd_all),
+      .gmii_rx_dv    (trunk_rx_dv_all),
       .gmii_rx_er    ({NUM_TRUNK{1'b0}}),
       .gmii_tx_clk   (gmii_tx_clk),
       .gmii_gtx_clk  (gmii_gtx_clk),
@@ -173,17 +177,22 @@ module tb_gate;
   integer trunk_frames = 0;
   reg trunk_in = 1'b0;
 
-  always @(negedge gmii_tx_clk[1]) begin
-    if (gmii_tx_en[1] === 1'b1) begin
-      if (trunk_got < WIRE_LEN && gmii_txd[15:8] !== wire_bytes[trunk_got]) trunk_bad = trunk_bad + 1;
-      if (gmii_tx_er[1] !== 1'b0) trunk_bad = trunk_bad + 1;
-      trunk_got = trunk_got + 1;
-      trunk_in  = 1'b1;
-    end else if (trunk_in) begin
-      trunk_in = 1'b0;
-      trunk_frames = trunk_frames + 1;
+  generate
+    if (NUM_TRUNK > 1) begin : g_trunk1
+      always @(negedge gmii_tx_clk[1]) begin
+        if (gmii_tx_en[1] === 1'b1) begin
+          if (trunk_got < WIRE_LEN && gmii_txd[15:8] !== wire_bytes[trunk_got])
+            trunk_bad = trunk_bad + 1;
+          if (gmii_tx_er[1] !== 1'b0) trunk_bad = trunk_bad + 1;
+          trunk_got = trunk_got + 1;
+          trunk_in  = 1'b1;
+        end else if (trunk_in) begin
+          trunk_in = 1'b0;
+          trunk_frames = trunk_frames + 1;
+        end
+      end
     end
-  end
+  endgenerate
 
   // The source trunk never sends, and every spur starts its copy
   reg source_sent = 1'b0;
@@ -240,7 +249,10 @@ module tb_gate;
     trunk_rx_dv = 1'b0;
     trunk_rxd   = 8'h00;
     #(FLOOD_NS);
-    if (trunk_frames != 1 || trunk_got != WIRE_LEN || trunk_bad != 0) begin
+    // a build with one trunk has no second trunk to carry the frame whole
+    if (NUM_TRUNK < 2) begin
+      $display("NOTE: one trunk, so only the spurs' copies are checked");
+    end else if (trunk_frames != 1 || trunk_got != WIRE_LEN || trunk_bad != 0) begin
       errors = errors + 1;
       $display("ERROR: trunk 1 sent %0d frames, %0d bytes, %0d wrong", trunk_frames, trunk_got,
                trunk_bad);
