@@ -1137,12 +1137,12 @@ N + 1 open cycles                            ``fair6``,
 ``icn_bqm_pick``, covers of both waits at 5  ``cover``     smtbmc yices  20         1 s     reached
 ===========================================  ============  ============  =========  ======  =======
 
-The FIFO's ``prove`` task is not in ``make formal``. Most of its time goes into ``a_visible``,
-``a_order`` and ``a_rd_episode``, whose invariants abc pdr finds together. It took 282 seconds
-on its own. With the assertions ORed into one output (``abc orpos; pdr``) two runs took 242 and
-306 seconds, so that gains nothing reliable. Inside ``make formal`` at a load average of 9 the
-task ran past the five-minute limit, so it is run on its own with ``sby``, like ``normal`` and
-``short``.
+The FIFO's ``prove`` task runs in ``make formal`` with a limit of 15 minutes instead of five.
+Most of its time goes into ``a_visible``, ``a_order`` and ``a_rd_episode``, whose invariants abc
+pdr finds together. It took 282 seconds on its own, and 331 seconds inside the ``make formal`` of
+the last CI rehearsal, past the five-minute limit of the other tasks. With the assertions ORed
+into one output (``abc orpos; pdr``) two runs took 242 and 306 seconds, so that gains nothing
+reliable. ``normal`` and ``short`` are run on their own with ``sby``.
 
 Every property is written again as a concurrent assertion in the bound checker of its unit:
 ``icn_cdc_fifo_order_sva`` in ``icn_cdc_fifo_sva.sv`` (``a_cdc_*``), ``icn_arb_rr_sva.sv``
@@ -1202,25 +1202,17 @@ brought up to date in the table.
 Results
 ~~~~~~~
 
-The whole table was run on the present RTL in two batches with ``JOBS=3``. The first took the
-rows drawn for the newer units that had not run before (M31, M32, M38 to M42 and M44) together
-with M08, M25 and M27, whose lines had moved, and the second took the rest, except M01 to M03,
-which had run in a first start that was stopped so that the newer rows could go first. 41 of the
-43 rows were killed and M06 was proved equivalent. M36 survived that run. It was killed when it
-was drawn, but the gate engine has changed since, and the random lists of ``unit-gate`` no longer
-reach the one case where its fault shows. A directed case for that case was then added to
-``unit-gate``, and it kills M36 in a run of that row alone (``ROWS="M36"``).
-
-After the last changes of the merge sublayer, the buffer and the scheduler, the 18 rows whose
-file or test had changed since that run (M06, M08, M10 to M12, M14 to M16, M18, M19, M26, M28,
-M31, M32 and M35 to M38) were run again on the present design with ``JOBS=4``. 17 were killed,
-M36 among them, and M06 was again proved equivalent in both configurations. The other rows
-have not been run again on the present design.
+The whole table was run on the present RTL by ``make mutants`` (``JOBS=8``) after the last CI
+rehearsal (see "Failing or not yet run tests"). ``make coverage``, ``make formal`` and
+``make mutants`` took 12.8 minutes of wall time and 29.6 minutes of CPU time together on the
+shared machine. 40 rows were killed, M06 was proved equivalent in both
+configurations, and none survived. M01 (the acknowledge compare of the FIFO's write half) was
+reported as not built, because its line went when the reset handshake took episode tokens, so
+the row left the table.
 
 ===  ==========  =======  ===============  ============================
 Row  Unit        Kind     Test             Result
 ===  ==========  =======  ===============  ============================
-M01  common      control  unit-cdc_fifo    killed
 M02  common      control  unit-cdc_fifo    killed
 M03  common      data     unit-cdc_fifo    killed
 M04  mac         control  unit-spur_mac    killed
@@ -1301,7 +1293,7 @@ Build                                           Wall time   CPU time  Compiles f
 ``unit-bqm`` with M28, cache of the tree        98 s                  52 of 54
 ==============================================  ==========  ========  ========================
 
-``make mutants ROWS="M01 M02 M03" JOBS=3`` killed all three rows with builds of 51 to 62 s each
+``make mutants ROWS="M01 M02 M03" JOBS=3`` (M01 has since left the table) killed all three rows with builds of 51 to 62 s each
 and took 337 s with the eqy proofs (load 28). ``make mutants ROWS="M26 M28" JOBS=2``, on a cache
 that held the ``unit-bqm`` build of the tree, killed both rows with builds of 35 and 26 s and took
 119 s with the proofs (load 10). A build error still counts as a survivor, and so does the
@@ -1387,22 +1379,21 @@ same flags as the main build, so that their compiles come from its cache.
 Results
 ~~~~~~~
 
-These figures come from a run of ``.ci/run`` from a clean clone (seed 1), which merged the data of
-24 unit testbenches and 49 top-level tests.
+These figures come from ``make coverage`` after the last run of ``.ci/run`` (seed 1, see "Failing
+or not yet run tests"), which merged the data of 24 unit testbenches and 50 top-level tests.
 
 ==============================  ========  ====================================================
 Figure                          Target    Result
 ==============================  ========  ====================================================
-lines hit                       90 %      99.1 % (5,837 of 5,890)
-branches taken                  90 %      98.0 % (2,769 of 2,825)
-cover points hit                all 49    48 of 49
+lines hit                       90 %      99.1 % (5,914 of 5,965)
+branches taken                  90 %      98.1 % (2,801 of 2,856)
+cover points hit                all 49    49 of 49
 ==============================  ========  ====================================================
 
 The line and branch points of every file but ``icn_tick`` come from the unit testbenches. Six
 RTL files have no line data, because they hold no statement that Verilator counts: the top level
 ``icn_switch``, ``icn_ts``, ``icn_fwd`` and three small helpers of the buffer manager. The line
-and branch figures therefore leave out the wiring of the top level. The cover point that was not
-hit was the request on the last nibble of a frame.
+and branch figures therefore leave out the wiring of the top level.
 
 That point is now counted by the checker's cover property ``c_merge_request_last_nibble``
 rather than by a line of the top-level logs. ``unit-merge`` hits it 4 times on seed 1, and
@@ -1438,14 +1429,15 @@ missed, or a weakness of the design or of its checks. Failing tests listed in
 Failing or not yet run tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The last run of ``.ci/run`` from a clean clone (seed 1) passed every unit and top-level test
-(75 in all), ``make coverage``, ``make formal`` and ``make mutants``. No test is listed as failing
-in ``dv/tests/known_issues.txt``, which lists only the coverage miss of the next sections.
-The documents were edited after that run, but no test input. Since then
-``top-frer_replication_2`` and ``top-frer_replication_3`` have moved to ``make regress``, and
-``top-qci_3``, ``top-frer_cases_3``, ``unit-meter`` and ``unit-frer`` have changed. All four
-were rerun and passed, ``top-qci_3`` and ``top-frer_cases_3`` with their egress checks. The
-other tests, ``make coverage`` and ``make mutants`` were not rerun after these changes.
+The last run of ``.ci/run`` was made from a clean clone with an empty HOME, on the present design
+apart from documents and the gate-level testbench, on a machine shared with other builds. Of its
+76 unit and top-level tests (seed 1), 75 passed. ``top-blocking`` was ended by hand from outside
+the run a few minutes after it started, which was an operator's mistake and not a fault of the
+test, and the run stopped after the test phase as it must. ``top-blocking`` was then run alone in
+the same build folder and passed (``blocking_spur_ns`` 113,711, ``blocking_trunk_ns`` 1,211).
+``make coverage``, ``make formal`` and ``make mutants`` were then run in the same folder, with the
+results given under "Code coverage", "Formal" and "Mutants". No test is listed as failing in
+``dv/tests/known_issues.txt``, which lists only the coverage miss of the next sections.
 
 ``top-reset_tx_release`` failed in the run before, and the failure was the reference model's. A
 copy on trunk 12 made the model decide a 64-byte frame for trunk 13 shortly after its end, before
@@ -1768,9 +1760,8 @@ Checkers and models
 Coverage and CI
 ~~~~~~~~~~~~~~~
 
-* The unbounded proof of the clock-crossing FIFO (``cdc_fifo.sby``, task ``prove``) takes about
-  four minutes on its own and ran past the five-minute limit inside ``make formal`` under load,
-  so ``make formal`` runs only the FIFO's cover task. The proof is run by hand.
+* The unbounded proof of the clock-crossing FIFO (``cdc_fifo.sby``, task ``prove``) takes five
+  to six minutes inside ``make formal``, so that task alone has a limit of 15 minutes.
 * The line and branch figures of every file that a unit testbench builds come from the unit
   testbenches only, because ``tb_top`` carries line points only in the files that no unit
   testbench builds (see "Code coverage"). Six RTL files, the top level ``icn_switch`` among them,
@@ -1778,13 +1769,15 @@ Coverage and CI
   passes on them only because ``coverage-files`` is a listed known issue. Toggle coverage, which
   would measure them, is not run.
 * The CI run misses its aim of about 30 minutes on 8 cores and the budget of about 200 minutes of
-  CPU time for a machine with two cores. From a clean clone on an otherwise idle machine with 8
-  cores, ``.ci/run`` took 75 minutes before the changes under "Run time": lint, elaboration and the
-  build of ``tb_top`` 11, the tests 58 (eight at a time), coverage under one, and formal and
-  mutants 8. The tests used 474 minutes of CPU time. The runtime at -O3 (9 to 12 % off every
-  top-level test) and the 16.5 ms of simulated time that moved or went take an estimated 75 of
-  those minutes off, which leaves the tests near 400 minutes. ``.ci/run`` was not measured again,
-  because the shared machine stayed at a load average of 10 to 16. The checkers' third of the run
-  time and the per-step costs listed under "Run time" are what remains to be won.
+  CPU time for a machine with two cores. The last rehearsal of ``.ci/run`` from a clean clone
+  took 68 minutes and 298 minutes of CPU time on a shared machine: lint, elaboration, the builds
+  and the tests 55 minutes and 268 CPU minutes, then coverage, formal and mutants 13 minutes and
+  30 CPU minutes. One test was ended by hand early in that run and run again alone, so about 10
+  more CPU minutes belong to a whole run. For the first 20 minutes of the tests, four leftover
+  tests of an earlier, stopped rehearsal still ran on the machine, which lengthened the wall
+  time but not the CPU time. A second build of ``tb_top`` with spurs 0 to 3 and both trunks, on
+  which 24 tests would run, saved about 55 CPU minutes in trial runs and is not part of the tree,
+  because it has not been through a whole run. The checkers' third of the run time and the
+  per-step costs listed under "Run time" are what remains to be won.
 * ``unit-bqm`` waits for the first init walk after power-up without a bound of its own, unlike the
   walk after a later reset, so a walk that never ends (M25) is caught only by the 20 ms watchdog.

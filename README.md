@@ -70,10 +70,10 @@ found by reading that no test drives yet, are listed in `doc/verification.rst`.
 | Timestamp error after compensation, 8 spur and 3 trunk lanes | 1 core cycle | 0.715 core cycles | `make test` (`unit-ts`) |
 | Timestamp error, every spur and trunk at the top level | 1 core cycle | 0.621 core cycles (seed 1) | `make test` (`top-timestamps`) |
 | FRER, two trunk paths skewed by up to 30 numbers | every number exactly once | 0 duplicates and 0 losses in each of the three parts (66 numbers each) | `make test` (`top-frer_replication_1` to `_3`) |
-| RTL lines hit, unit testbenches and, for the one file only `tb_top` builds with points, the top-level tests | 90 % | 99.1 % (5,837 of 5,890); 6 files, the top level among them, hold only instances and continuous assignments and have no line points | `make coverage` |
-| RTL branches taken, the same runs | 90 % | 98.0 % (2,769 of 2,825) | `make coverage` |
-| Cover points of the test plan hit, every unit and top-level test | all 49 | 48 of 49; the request on a frame's last nibble is not hit on seed 1 | `make coverage` |
-| CI run, `.ci/run` from a clean clone on 8 cores | about 30 minutes, and about 200 minutes of CPU time | 75 minutes before the run-time changes of the verification plan (11 for lint, elab and the `tb_top` build, 58 for the tests, 8 for formal and mutants), with 474 minutes of CPU time in the tests. Not measured after them, because the shared machine stayed at a load average of 10 to 16. The changes take an estimated 75 minutes of CPU time off the tests (`top-smoke` 9 to 12 % faster, 16.5 ms less simulated time), so the aim is still missed | `.ci/run` before the changes, `make top-smoke` and the runs listed in the verification plan after them |
+| RTL lines hit, unit testbenches and, for the one file only `tb_top` builds with points, the top-level tests | 90 % | 99.1 % (5,914 of 5,965); 6 files, the top level among them, hold only instances and continuous assignments and have no line points | `make coverage` |
+| RTL branches taken, the same runs | 90 % | 98.1 % (2,801 of 2,856) | `make coverage` |
+| Cover points of the test plan hit, every unit and top-level test | all 49 | 49 of 49 | `make coverage` |
+| CI run, `.ci/run` from a clean clone with an empty HOME on 8 cores | about 30 minutes, and about 200 minutes of CPU time | missed: 68 minutes and 298 minutes of CPU time on a shared machine (lint, elab, builds and tests 55 minutes and 268 CPU minutes, then coverage, formal and mutants 13 minutes and 30 CPU minutes); one test of that run was ended by hand and run again alone, so its CPU time of about 10 minutes is not in the sum | `.ci/run`, see the verification plan |
 | Core clock, worst setup slack of each of 14 core units synthesized alone at the slow corner (ideal clock, no placement, 30 % of the cycle outside the unit's ports) | 400 MHz | met by every unit: worst +0.40 ns (`icn_fe`, port to port), worst register to register +1.22 ns (`icn_time`); see the synthesis README | `make synth-units` |
 | Core clock, worst setup slack at the slow corner after full-size synthesis, before placement (ideal clocks, fanout trees of `BUFx4` above 24 loads) | 400 MHz | met on the design before its latest changes (see the synthesis README): +1.34 ns, no failing endpoint; worst path from one writer's end-event slot pointer to another writer's slots, 25 cells | `make synth` |
 | Cells after full-size synthesis | none stated | 1,371,957 (206,827 of them flops), 335,386 um2 with the macros; per unit in the synthesis README | `make synth` |
