@@ -276,7 +276,7 @@ default reach of detailed placement, so `DETAIL_PLACEMENT_ARGS` lets a cell move
 
 ## Gate-level check
 
-`dv/gate/tb_gate.v` simulates the full-size netlist in Icarus Verilog with the ASAP7 cell
+`dv/gate/tb_gate.v` simulates a synthesized netlist in Icarus Verilog with the ASAP7 cell
 models (`*RVT*.v` and `empty.v` under `$FLOW_HOME/platforms/asap7/verilog/stdcell`) and the
 macro models in `rtl/macros`. Every flop starts unknown. The testbench holds all resets for
 2 us with the inputs idle, releases them, and from 10 us later checks at every core clock
@@ -292,6 +292,12 @@ After the ID read the testbench repeats the trunk-to-trunk step of `top-smoke`. 
 64-byte frame with an unknown unicast destination into trunk 0 and waits 8 us. Trunk 1 must
 send it exactly once with the same bytes and no `tx_er`, trunk 0 must not send it back, and
 every spur must have started its copy (`mii_tx_en` seen high).
+
+`make gate` takes the full-size netlist of `make synth`, and `make gate GATE_CONFIG=layout` the
+netlist of the layout build from `make pnr`, with the testbench's port counts taken from
+`syn/layout_params`. The layout build has one trunk, so there the flooded frame is checked only
+on the spurs. Icarus could not compile the full-size netlist of the present design (1.37 million
+cells) within 12 GB, so the check is run on the layout build.
 
 The test ends with `TEST PASSED` or `TEST FAILED`. It runs for well over half an hour, so it is
 not part of `make test`. The same testbench runs on the RTL in Icarus with `rtl/icn_switch.f`
