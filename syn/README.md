@@ -296,7 +296,7 @@ every spur must have started its copy (`mii_tx_en` seen high).
 `make gate` takes the full-size netlist of `make synth`, and `make gate GATE_CONFIG=layout` the
 netlist of the layout build from `make pnr`, with the testbench's port counts taken from
 `syn/layout_params`. The layout build has one trunk, so there the flooded frame is checked only
-on the spurs. Icarus could not compile the full-size netlist of the present design (1.37 million
+on the spurs. Icarus could not compile the full-size netlist (1.37 million
 cells) within 12 GB, so the check is run on the layout build.
 
 The test ends with `TEST PASSED` or `TEST FAILED`. It runs for well over half an hour, so it is
