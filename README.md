@@ -111,7 +111,8 @@ make lint elab test coverage formal mutants
 | `make coverage` | line and branch coverage of the RTL from the unit testbenches, and the hits of the test plan's cover points from every test, out of the data `make test` leaves, with every exclusion and its reason in `dv/coverage/exclusions.txt` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/equiv` |
 | `make model` | the Murphi models of the merge link and the FRER pipeline (outside CI) |
-| `make synth`, `make pnr`, `make gate` | synthesis and timing, layout, and the gate-level reset check (outside CI) |
+| `make regress` | the longer runs outside CI: two more FRER replication parts on their own seeds and the FRER unit test with 600 replication runs |
+| `make synth`, `make pnr`, `make gate` | synthesis and timing, layout, and the gate-level reset check (outside CI; `GATE_CONFIG=layout` checks the layout build's netlist) |
 | `make synth-units` | synthesis and timing of the core units one at a time (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with its slang frontend, Python 3 with scapy,
