@@ -1627,8 +1627,9 @@ Frame preemption
   as well, because a spur raises a port event at most every 80 cycles and the earlier queue
   passed one every 38. The sizing takes the MIB's wait of at most 38 cycles, which holds for
   19 sources (``unit-mib`` measures 26). A new source needs the calculation again, and the bound
-  checkers report a loss if it is missed. The top-level tests were not rerun after this change,
-  and a top-level flood test is not part of it.
+  checkers report a loss if it is missed. ``top-mpacket_flood`` floods both trunks at the top
+  level and passes, but it passed on the design before this change too, because at the top
+  level the MIB is never held off long enough for a pending count to overflow.
 * A merged source of a port's event queue sends the counter number it shows at the time of the
   pick, so it must keep one number. The ports feed constants, and no checker tests it.
 * Found by reading, and no test drives them: with preemption disabled, a burst whose delimiter is
