@@ -1458,11 +1458,9 @@ frame while the verify or respond fell due, and it passed on that design, becaus
 mPacket went first and the class 7 frame took the next window. The present version sweeps the
 fall across the frame's way from its reader on trunk 12, and it was not run on that design.
 
-The reset handshake of the clock-crossing FIFO and the buffer manager's pick were changed after
-that run to fix faults found by the formal proofs (see "Formal"). Their unit tests and the unit
-tests of the ports that use the FIFO passed again on seed 1, but the top-level tests have not
-been run since. The checkers added with the proofs have run in the unit tests but not yet in a
-top-level test.
+The reset handshake of the clock-crossing FIFO and the buffer manager's pick were changed to fix
+faults found by the formal proofs (see "Formal") before the last CI rehearsal, so every test of
+that run, and the checkers added with the proofs, ran on the changed design.
 
 Forwarding, buffers and streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
