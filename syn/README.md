@@ -112,11 +112,12 @@ Synthesis is hierarchical (`SYNTH_HIERARCHICAL = 1`). Every module whose estimat
 above `SYNTH_MINIMUM_KEEP_SIZE` (2,000 NAND2 equivalents) stays a module of the netlist and is
 mapped by ABC on its own, and smaller modules are flattened into their parent. An earlier flat
 run with the flow's default `SYNTH_ARGS` had not finished its ABC mapping after more than two
-hours, while the hierarchical run with `-noabc` maps 304 modules in about an hour. Which of
-the two settings saves more was not measured apart. slang gives every instance its own module, so the 15 schedulers are
-still mapped 15 times. The last `make synth` took 65 minutes for Yosys (64 of them in the
-mapping step, one core, 5.0 GB at its peak) and about 10 minutes more for the flat copy and the
-timing script, on a machine shared with other builds.
+hours, while the hierarchical run with `-noabc` maps 318 modules in under an hour. Which of
+the two settings saves more was not measured apart. slang gives every instance its own module,
+so the 15 schedulers are still mapped 15 times. On the present design Yosys took 53 minutes
+(one core, 5.0 GB at its peak), and the flat copy and the timing script about 10 minutes more,
+on a machine shared with other builds. An earlier run of the design before its latest changes
+took 65 minutes in Yosys and met 400 MHz with +1,342.8 ps.
 
 Cells of a module below the keep size that sits directly under `icn_switch` lose their instance
 prefix in mapping, apart from their flops. Their logic is therefore counted under `icn_switch`
@@ -124,48 +125,46 @@ in `area_by_unit.txt`, which is why the writers show only their flops there.
 
 ## Full-size results
 
-These figures are from `make synth` on the design before its latest changes (the fit check's
-hold ahead of preemptable closes, the merged counter events, the table-size parameters, the
-FIFO reset handshake and the buffer manager's pick). Timing is at the slow corner before
+These figures are from `make synth` on the present design. Timing is at the slow corner before
 placement, as described above, and the macros are counted in the cells and the area.
 
 | Figure | Result |
 | --- | --- |
-| Worst setup slack, `clk_core` (2.5 ns) | +1,342.8 ps, no failing endpoint |
+| Worst setup slack, `clk_core` (2.5 ns) | +1,341.7 ps, no failing endpoint |
 | Worst setup slack, line clocks | +1,964.8 ps (`gmii_rx_clk`), others larger |
-| Worst path | `g_path[1].g_on.u_writer.wr_slot_rptr_q` to the end-event slots of the preemptable writer of port 5, 25 cells |
-| Cells | 1,371,957 |
-| Flops | 206,827 |
-| Area | 335,386 um2, of which 145,712 um2 are macros |
+| Worst path | `g_path[1].g_on.u_writer.wr_slot_rptr_q` to the end-event slots of the preemptable writer of port 9, 25 cells |
+| Cells | 1,375,535 |
+| Flops | 209,832 |
+| Area | 336,888 um2, of which 145,712 um2 are macros |
 | RAM macros | 40 `fakeram7_2048x39`, 42 `fakeregfile_128x64` |
 
 Cells and area per unit, every instance of a unit summed (`area_by_unit.txt`):
 
 | Unit | Instances | Cells | Flops | Area (um2) | Macros |
 | --- | --- | --- | --- | --- | --- |
-| `icn_bqm` | 1 | 85,051 | 14,020 | 122,484 | 34 |
-| `icn_sched` | 15 | 639,050 | 72,309 | 88,205 | 15 |
-| `icn_spur_port` | 12 | 135,575 | 28,944 | 21,210 | 0 |
+| `icn_bqm` | 1 | 84,961 | 14,020 | 122,481 | 34 |
+| `icn_sched` | 15 | 626,844 | 72,309 | 87,149 | 15 |
+| `icn_spur_port` | 12 | 147,586 | 30,396 | 22,911 | 0 |
 | `icn_fwd` | 1 | 10,056 | 1,756 | 18,205 | 5 |
-| `icn_qci` | 1 | 105,796 | 17,777 | 17,213 | 9 |
-| `icn_bqm_reader` | 29 | 111,098 | 21,444 | 16,019 | 0 |
-| `icn_ts` | 1 | 36,788 | 6,288 | 11,746 | 2 |
-| `icn_hdr` | 1 | 76,283 | 10,669 | 10,550 | 0 |
+| `icn_qci` | 1 | 102,397 | 17,777 | 16,873 | 9 |
+| `icn_bqm_reader` | 29 | 110,822 | 21,445 | 16,001 | 0 |
+| `icn_ts` | 1 | 36,804 | 6,288 | 11,744 | 2 |
+| `icn_hdr` | 1 | 76,953 | 10,669 | 10,597 | 0 |
 | `icn_bqm_writer` | 29 | 17,617 | 17,617 | 6,443 | 0 |
-| `icn_switch` (logic flattened into the top) | 1 | 61,973 | 0 | 5,430 | 0 |
-| `icn_frer` | 1 | 12,448 | 2,080 | 4,221 | 9 |
-| `icn_trunk_port` | 2 | 24,685 | 5,128 | 3,808 | 0 |
+| `icn_switch` (logic flattened into the top) | 1 | 61,948 | 0 | 5,429 | 0 |
+| `icn_frer` | 1 | 12,407 | 2,080 | 4,218 | 9 |
+| `icn_trunk_port` | 2 | 25,915 | 5,266 | 3,983 | 0 |
+| `icn_reassembly` | 1 | 17,092 | 3,338 | 2,663 | 0 |
 | `icn_fe` | 1 | 18,464 | 3,086 | 2,518 | 0 |
-| `icn_mib` | 1 | 8,285 | 1,119 | 2,212 | 4 |
-| `icn_reassembly` | 1 | 11,489 | 1,928 | 1,677 | 0 |
-| `icn_host` | 1 | 2,722 | 417 | 1,473 | 4 |
+| `icn_mib` | 1 | 8,314 | 1,123 | 2,218 | 4 |
+| `icn_host` | 1 | 2,778 | 417 | 1,482 | 4 |
 | `icn_regs` | 1 | 8,462 | 1,252 | 1,091 | 0 |
 | `icn_time` | 1 | 4,280 | 823 | 670 | 0 |
 | `icn_sched_regs` | 1 | 1,813 | 148 | 205 | 0 |
 | others (`icn_tick`, 99 `icn_reset_sync`) | 100 | 22 | 22 | 8 | 0 |
 
 The schedulers hold nearly half of the cells. Inside them (`area_by_module.txt`, 15 instances
-each) the gate window has 28,845 flops and 32,502 um2, the scheduler configuration 24,615
+each) the gate window has 28,845 flops and 31,446 um2, the scheduler configuration 24,615
 flops and 24,148 um2, and the shapers 5,160 flops and 14,346 um2. The configuration keeps, for
 every shaper, the limit margins that the register block computes on a write, next to the slopes
 and limits themselves, so that the credit step only compares. These are copies made for timing.
@@ -297,7 +296,9 @@ every spur must have started its copy (`mii_tx_en` seen high).
 netlist of the layout build from `make pnr`, with the testbench's port counts taken from
 `syn/layout_params`. The layout build has one trunk, so there the flooded frame is checked only
 on the spurs. Icarus could not compile the full-size netlist (1.37 million
-cells) within 12 GB, so the check is run on the layout build.
+cells) within 12 GB, so the check is run on the layout build. Its first run, on a netlist
+of the layout build made before the last change of the FIFO handshake, had not finished after
+50 minutes of CPU time, so there is no result yet.
 
 The test ends with `TEST PASSED` or `TEST FAILED`. It runs for well over half an hour, so it is
 not part of `make test`. The same testbench runs on the RTL in Icarus with `rtl/icn_switch.f`
