@@ -1205,10 +1205,10 @@ Results
 The whole table was run on the present RTL by ``make mutants`` (``JOBS=8``) after the last CI
 rehearsal (see "Failing or not yet run tests"). ``make coverage``, ``make formal`` and
 ``make mutants`` took 12.8 minutes of wall time and 29.6 minutes of CPU time together on the
-shared machine. 40 rows were killed, M06 was proved equivalent in both
-configurations, and none survived. M01 (the acknowledge compare of the FIFO's write half) was
-reported as not built, because its line went when the reset handshake took episode tokens, so
-the row left the table.
+shared machine. 40 rows were killed, M06 was proved equivalent in both configurations, and none
+survived. M01 (the acknowledge compare of the FIFO's write half) was reported as not built,
+which failed the target, because its line went when the reset handshake took episode tokens.
+The row then left the table, and ``make mutants`` was not run again after that.
 
 ===  ==========  =======  ===============  ============================
 Row  Unit        Kind     Test             Result
@@ -1431,9 +1431,9 @@ Failing or not yet run tests
 
 The last run of ``.ci/run`` was made from a clean clone with an empty HOME, on the present design
 apart from documents and the gate-level testbench, on a machine shared with other builds. Of its
-76 unit and top-level tests (seed 1), 75 passed. ``top-blocking`` was ended by hand from outside
-the run a few minutes after it started, which was an operator's mistake and not a fault of the
-test, and the run stopped after the test phase as it must. ``top-blocking`` was then run alone in
+76 unit and top-level tests (seed 1), 75 passed. ``top-blocking`` was stopped from outside the
+run a few minutes after it started, by a command meant for leftover processes of an earlier run,
+so its failure says nothing of the test, and the run stopped after the test phase as it must. ``top-blocking`` was then run alone in
 the same build folder and passed (``blocking_spur_ns`` 113,711, ``blocking_trunk_ns`` 1,211).
 ``make coverage``, ``make formal`` and ``make mutants`` were then run in the same folder, with the
 results given under "Code coverage", "Formal" and "Mutants". No test is listed as failing in
@@ -1771,8 +1771,8 @@ Coverage and CI
   CPU time for a machine with two cores. The last rehearsal of ``.ci/run`` from a clean clone
   took 68 minutes and 298 minutes of CPU time on a shared machine: lint, elaboration, the builds
   and the tests 55 minutes and 268 CPU minutes, then coverage, formal and mutants 13 minutes and
-  30 CPU minutes. One test was ended by hand early in that run and run again alone, so about 10
-  more CPU minutes belong to a whole run. For the first 20 minutes of the tests, four leftover
+  30 CPU minutes. One test was stopped early in that run and run again alone, so about 10 more
+  CPU minutes belong to a whole run. For the first 20 minutes of the tests, four leftover
   tests of an earlier, stopped rehearsal still ran on the machine, which lengthened the wall
   time but not the CPU time. A second build of ``tb_top`` with spurs 0 to 3 and both trunks, on
   which 24 tests would run, saved about 55 CPU minutes in trial runs and is not part of the tree,
