@@ -1208,7 +1208,8 @@ rehearsal (see "Failing or not yet run tests"). ``make coverage``, ``make formal
 shared machine. 40 rows were killed, M06 was proved equivalent in both configurations, and none
 survived. M01 (the acknowledge compare of the FIFO's write half) was reported as not built,
 which failed the target, because its line went when the reset handshake took episode tokens.
-The row then left the table, and ``make mutants`` was not run again after that.
+The row then left the table, and ``make mutants`` was run again in the same folder: 40 killed,
+M06 proved equivalent, none survived and none not built.
 
 ===  ==========  =======  ===============  ============================
 Row  Unit        Kind     Test             Result
