@@ -1,72 +1,111 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written, by reviewers who had only the requirements
-and the plan. They worked concrete cases through it (operations that meet on the same state,
-full queues, errors and resets in mid-operation) and recomputed its budgets. A second reading of
-the plan against the requirements added cases R1 to R4. Each row below is a case that broke the
-plan as it then stood, with the fix now in the design and the test or run that shows it.
+The plan was reviewed before any RTL was written, against the requirements alone. Concrete
+cases were worked through it (operations that meet on the same state, full queues, errors and
+resets in mid-operation) and its budgets were recomputed. A second reading of the plan against
+the requirements added cases R1 to R4. Rows F1 to F3 are faults of the fit check found after the
+RTL was written, F1 by reading, and rows P1 and P2 are faults that the formal proofs found.
 
-===  ========  =================================================  =================================================  =============================
+Each row is a case that broke the design as it then stood, with the fix now in the design and
+what covers it. A name with a ``unit-`` or ``top-`` prefix is a test of ``make test``, and a
+name ending in ``.sby`` is a proof of ``make formal`` (verification plan, "Formal"). Where no
+test reaches the exact case, the last column says so.
+
+===  ========  =================================================  =================================================  ====================================
 No.  Severity  Failing case                                       Fix                                                Covered by
-===  ========  =================================================  =================================================  =============================
-1    High      A 64-byte frame ends as its header is posted. The  Each writer holds its end event until the header   ``top-short_frame``
-               frame-end pipeline reads frame info before the     pipeline reports its head cell done, aborted
-               header result is written and forwards the frame    frames included.
+===  ========  =================================================  =================================================  ====================================
+1    High      A 64-byte frame ends as its header is posted. The  Each writer holds its end event until the header   ``unit-writer`` (header done before,
+               frame-end pipeline reads frame info before the     pipeline reports its head cell done, aborted       in and after the end cycle),
+               header result is written and forwards the frame    frames included.                                   ``top-short_frame``
                by the result of the cell's previous frame.
-2    High      The 1 ms tick reads FRER function F, a frame       Only the frame-end pipeline writes Qci and FRER    ``unit-frer``, ``unit-meter``
-               updates F, and the tick writes back its stale      state. Background work runs as its operations,
-               copy. A sequence number is forgotten and the       under the per-function interlock.
-               other trunk's copy is delivered twice.
-3    High      A broadcast flood of 64-byte frames takes all      Admission reserves a descriptor per accepted       ``top-desc_flood``,
-               2,048 descriptors while cells remain, so the       queue, keeps a reserve for express classes and     ``unit-bqm``
+2    High      The 1 ms tick reads FRER function F, a frame       Only the frame-end pipeline writes Qci and FRER    ``unit-frer`` (the tick at 16
+               updates F, and the tick writes back its stale      state. Background work runs as its operations,     offsets from a frame of its
+               copy. A sequence number is forgotten and the       under the per-function interlock.                  function), ``unit-meter`` (refreshes
+               other trunk's copy is delivered twice.                                                                meeting frames of one meter)
+3    High      A broadcast flood of 64-byte frames takes all      Admission reserves a descriptor per accepted       ``top-desc_flood``, ``unit-bqm``
+               2,048 descriptors while cells remain, so the       queue, keeps a reserve for express classes and
                enqueue corrupts a list or stalls the frame-end    limits frames per queue. A refused copy is
                pipeline.                                          counted as ``NO_DESC``.
-4    High      One editor serves both MACs of a port, so an       One editor per egress reader, ahead of its own     ``unit-reader`` (per-reader
-               express frame interleaves with a preemptable       FCS generator.                                     editor), ``unit-merge``,
-               frame that is having its tag inserted.
-5    High      Under a hold schedule a 1,522-byte preemptable     For a preemptable class on a port with             ``unit-gate``, ``top-gate_cases``
-               frame never fits before its gate closes and its    preemption, only a minimum fragment must fit.
-               queue blocks for good.
-6    High      The blocking budget used a start fragment. A       Budget is 117 us at ``addFragSize`` 0. During      ``unit-merge``, ``top-blocking``,
-               123-byte continuation cannot be split, and during  verify no preemptable-class frame of more than     ``top-preempt_corners``
-               verify an express frame can wait 1.23 ms.          119 bytes starts on a spur. A failed verify is
-                                                                  counted.
-7    High      One free cell is left, a writer takes it, and a    One cell always stays on the free list as its      ``unit-bqm``,
-               reader splices a freed frame onto the old tail,    tail. Allocation and splice in one cycle are       ``top-cell_drain``
-               whose link the writer then overwrites. Cells       ordered with forwarding.
+4    High      One editor serves both MACs of a port, so an       One editor per egress reader, ahead of its own     ``unit-reader`` (each reader's own
+               express frame interleaves with a preemptable       FCS generator.                                     editor), ``top-gates`` (tags removed
+               frame that is having its tag inserted.                                                                on both paths of a preempting port).
+                                                                                                                     No test inserts a tag into a
+                                                                                                                     preemptable frame that an express
+                                                                                                                     frame cuts.
+5    High      Under a hold schedule a 1,522-byte preemptable     With preemption active, a preemptable class needs  ``unit-gate`` (a 1,500-byte frame
+               frame never fits before its gate closes and its    only the hold lead and the start allowance before  taken in a 10 us window),
+               queue blocks for good.                             its close, and hold cuts the frame there.          ``top-gates``
+6    High      The blocking budget used a start fragment. A       Budget is 117 us at ``addFragSize`` 0. During      ``unit-merge``, ``unit-sched``,
+               123-byte continuation cannot be split, and during  verify no preemptable-class frame of more than     ``top-blocking``,
+               verify an express frame can wait 1.23 ms.          119 bytes starts on a spur. A failed verify is     ``top-preempt_corners`` (express
+                                                                  counted.                                           frame during verify, failed verify)
+7    High      One free cell is left, a writer takes it, and a    One cell always stays on the free list as its      ``unit-bqm`` (last cell taken at 16
+               reader splices a freed frame onto the old tail,    tail. Allocation and splice in one cycle are       offsets from a splice),
+               whose link the writer then overwrites. Cells       ordered with forwarding.                           ``top-cell_drain``, ``bqm_own.sby``
                leak.
 8    High      ``rst_core_n`` pulses while a trunk receives.      One init-done signal holds the receive FIFOs'      ``top-reset_core``
                Frames are forwarded by a table that is still      core halves, host injection and ``apb_pready``
                being cleared.                                     until the walk ends.
-9    Medium    Frame info needs 87 bits but two macros give 78.   Frame info uses three macros. Receive timestamps   ``unit-bqm``, ``unit-ts``
-                                                                  for the host port live in the timestamp unit.
-10   High      FRER recovery ran before admission, so a copy      Admission comes first. History records a number    ``unit-frer``, ``top-frer_cases_1``
-               dropped at a full queue was recorded and the       only when a queue accepted the frame.
+9    Medium    Frame info needs 87 bits but two macros give 78.   Frame info uses three macros. Receive timestamps   ``unit-bqm`` (frame info of every
+                                                                  for the host port live in the timestamp unit.      frame read back), ``unit-ts``
+                                                                                                                     (receive store)
+10   High      FRER recovery ran before admission, so a copy      Admission comes first. History records a number    ``unit-frer`` (leading copy refused
+               dropped at a full queue was recorded and the       only when a queue accepted the frame.              at the wrap), ``top-frer_cases_1``
                other path's copy discarded as a duplicate.
 11   Medium    Hold is active at a list swap and the new list     At a swap hold is released unless the new list     ``unit-gate``, ``top-gate_cases``
-               never releases it.                                 starts with SetAndHoldMAC.
+               never releases it.                                 starts with SetAndHoldMAC.                         (swaps on trunk 12 and on spur 0
+                                                                                                                     with a frame held)
 12   Medium    The transmit watchdog cuts off a port whose clock  A cut-off flushes the transmit FIFO through its    ``unit-spur_mac``,
                stopped mid-frame, and the rest of the old frame   reset handshake.                                   ``top-tx_watchdog``
                goes out when the clock returns.
-13   Medium    An aborted frame's cells were freed by its writer  Only the frame-end pipeline frees dropped          ``unit-bqm``, ``top-traffic``
-               and again by the frame-end pipeline.               frames.
-R1   High      A preemptable class closes through SetGateStates   Hold is asserted ahead of every close of a         ``unit-gate``, ``top-gate_cases``
-               70 us ahead. A 1,522-byte frame starts because a   preemptable class, early enough for an
+13   Medium    An aborted frame's cells were freed by its writer  Only the frame-end pipeline frees dropped frames.  ``unit-fe`` (dropped frames freed by
+               and again by the frame-end pipeline.                                                                  the decision stage), ``top-traffic``
+                                                                                                                     (frames with a bad FCS under the
+                                                                                                                     buffer checkers), ``bqm_own.sby``
+R1   High      A preemptable class closes through SetGateStates   Hold is asserted ahead of every close of a         ``unit-gate``, ``top-gate_spur`` (a
+               70 us ahead. A 1,522-byte frame starts because a   preemptable class, early enough for an             1,522-byte frame and a 70 us window)
                minimum fragment fits, and runs 1.15 ms past the   unsplittable 123-byte fragment, and with
                close.                                             preemption active its frame must start before
-                                                                  hold. Every other frame starts only if it ends
-                                                                  by the close.
-R2   High      A new list with base time 10.250 ms swaps in at    A new list starts exactly at its base time, the    ``unit-gate``, ``top-gate_cases``
-               the old list's next boundary (11.000 ms), so its   old list's last gate states holding after its
+                                                                  hold. Every other frame starts only if it ends by
+                                                                  the close.
+R2   High      A new list with base time 10.250 ms swaps in at    A new list starts exactly at its base time, the    ``unit-gate``, ``top-gate_cases``,
+               the old list's next boundary (11.000 ms), so its   old list's last gate states holding after its      ``top-gates``
                phase is wrong for ever.                           last whole cycle. A base time that is not in the
                                                                   future is refused.
-R3   High      Noise corrupts a frame's SA, the header pipeline   Learning moved to the frame-end pipeline, after    ``top-bad_sa``,
-               learns it, and the frame is then dropped for its   the FCS, length and VLAN checks.                   ``unit-fdb``
+R3   High      Noise corrupts a frame's SA, the header pipeline   Learning moved to the frame-end pipeline, after    ``unit-fe`` (learning from good
+               learns it, and the frame is then dropped for its   the FCS, length and VLAN checks.                   frames only), ``top-bad_sa``
                FCS. Another station's traffic goes to the wrong
                port.
-R4   High      Software steps the PTP clock back by 1 s, and the  Every set or offset of the clock resets the gate   ``unit-gate``, ``top-gate_cases``
-               gate engines wait 1 s for their next event.        engines: pending events are dropped, hold is
-                                                                  released, gates open, and the list restarts at a
+R4   High      Software steps the PTP clock back by 1 s, and the  Every set or offset of the clock resets the gate   ``unit-gate``, ``top-gate_cases`` (a
+               gate engines wait 1 s for their next event.        engines: pending events are dropped, hold is       step back by almost 1 s with a gate
+                                                                  released, gates open, and the list restarts at a   closed)
                                                                   new base time from software.
-===  ========  =================================================  =================================================  =============================
+F1   High      A verify or respond that falls due while an        A verify or respond starts only once the express   ``unit-merge`` (a respond and a
+               express frame is on its way from its reader goes   path has been closed for it for 2 cycles and no    verify falling due during a fetch),
+               ahead of it. It adds up to 84 byte times that the  express frame is offered, fetched or in the eMAC   ``top-fit_verify``
+               fit check does not include, so the express frame   intake.
+               can overrun its close.
+F2   High      A preemptable frame fitted whole ahead of a        Hold rises ahead of every close of a preemptable   ``unit-gate`` (hold against its
+               SetGateStates close is preempted by express        class, not only ahead of SetAndHoldMAC, so the     model in every cycle, one rise per
+               frames, which push its last fragment past the      fit of R1 applies at every close.                  close), ``top-fit_preempt``
+               close.
+F3   High      With preemption active an express frame can wait   Such an express class needs the hold lead in       ``unit-gate`` (a 100-byte frame in a
+               143 + 64 * ``addFragSize`` byte times for a        place of the start allowance.                      3 us window at ``addFragSize`` 0 and
+               preemptable mPacket to reach a cut, but the fit                                                       1 and without preemption)
+               check allows it only the start allowance, so it
+               can overrun its close.
+P1   High      A read reset shorter than a read clock cycle       Each reset episode carries a token, and only an    ``cdc_fifo.sby`` (``prove``,
+               comes while the clock-crossing FIFO's write half   acknowledge with the present token releases. A     ``short``), ``unit-cdc_fifo``
+               waits for its acknowledge. The write half          write half that sees a new request or a stale      (replay of the 51-step trace)
+               releases on the old acknowledge still in its       acknowledge starts a new episode. The tokens have
+               synchronizers, and the read half then leaves       no reset (verification plan, "Known issues").
+               reset while the write half runs, or waits in
+               ``RD_ACK`` for ever.
+P2   Medium    The buffer manager's pick could move its pointer   The pointer moves past each winner as it is        ``bqm_pick.sby`` (``fair5``,
+               back behind a waiting client, which then saw 6     loaded into the pick register, so a waiting        ``fair6``, ``prove3``, ``prove4``,
+               grants to others at 5 clients and 8 at 6.          client sees at most N - 1 grants to others. The    ``prove8``), the bound checker of
+                                                                  release and dequeue picks of the queue manager     N - 1 grants in ``unit-bqm``
+                                                                  are still built the earlier way (verification
+                                                                  plan, "Known issues").
+===  ========  =================================================  =================================================  ====================================
