@@ -6,7 +6,7 @@ model of its neighbours. The whole switch runs under a SystemVerilog testbench w
 bus-functional models of the PHYs and the APB master, scored by a transaction-level C reference
 model. The merge link protocol and the FRER recovery pipeline were model-checked in Murphi ahead
 of their RTL. The reference model and the top-level tests were written from the interface
-specification, by people who had not read the RTL bodies.
+specification alone, without reference to the RTL bodies.
 
 Every test runs on a fixed seed, from random initial state (``+verilator+rand+reset+2``), with
 the bound SVA checkers of ``dv/sva`` enabled. ``make test`` runs them all and ends with the line
@@ -826,18 +826,25 @@ with the ingress writer until then. And the SMD-C frame count check alone, and t
 alone, each keep incomplete frames out: with both removed, dropping the final fragment of frame
 n and the SMD-S of frame n+1 lets the continuation of n+1 complete frame n.
 
-Its counterexamples become these tests of the merge sublayer, which is not built yet:
+Its counterexamples are directed cases of ``unit-reassembly``, with the outcome written out in
+the testbench, and of ``top-preempt_errors`` on spur 2 and trunk 12, where the model scores the
+frames and the merge counters are read after each case:
 
-* Drop the final fragment of a preempted frame and send nothing preemptable after it. Nothing is
-  delivered. The next SMD-S aborts the open frame with one reassembly error, and that next frame
-  is delivered whole.
-* Drop the final fragment of frame n and the SMD-S of frame n+1. The continuation of n+1 is
-  refused on its frame count, one reassembly error is counted, neither frame is delivered, and
-  frame n+2 is delivered.
-* Deliver a start fragment while a frame is open. The open frame is aborted and counted, and the
-  new frame is delivered.
-* Start verify at one partner while the other is sending a maximum-length preemptable frame. The
-  respond follows that frame and verify succeeds at the default ``verifyTime``.
+=============================================  ==============================================
+Counterexample                                 Checked outcome
+=============================================  ==============================================
+the final fragment of a preempted frame lost,  nothing delivered until the next SMD-S, which
+nothing preemptable after it                   aborts the open frame with one reassembly
+                                               error, and the next frame delivered whole
+the final fragment of frame n and the SMD-S    the continuation of n+1 refused on its frame
+of frame n+1 lost                              count, one reassembly error, neither frame
+                                               delivered, frame n+2 delivered
+a start fragment while a frame is open         the open frame aborted and counted, the new
+                                               frame delivered
+verify started while the other side sends a    the respond follows that frame within the
+maximum-length preemptable frame               default ``verifyTime`` and verify succeeds, in
+                                               both directions (``top-preempt_errors`` only)
+=============================================  ==============================================
 
 FRER recovery pipeline
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -846,7 +853,7 @@ FRER recovery pipeline
 by one stream over two trunks. Stage 0 reads the recovery word, and stage 1 holds it while
 admission answers. Stage 2 runs vector recovery on the word it read and writes the result at the
 end of the cycle. A frame may enter in slot 0 of every four cycles, and the 1 ms tick runs the
-reset timeout as an operation in slot 3. The only interlock is the planned one: nothing enters
+reset timeout as an operation in slot 3. The only interlock is the design's own. Nothing enters
 while an operation of the same function is in stage 0 or 1, and nothing is forwarded. A ghost
 copy of the function is updated one operation at a time in commit order. After every write, the
 table and the verdict must equal the ghost's, which rules out a lost update or a verdict taken
@@ -875,17 +882,25 @@ The model settled these points of the FRER design:
   the following copies rogue until the reset timeout. This is the standard algorithm, and it is
   counted as rogue.
 
-Its counterexamples become these tests of the FRER unit, which is not built yet:
+Its counterexamples are directed cases of ``unit-frer``, each checked against the testbench's
+model of the vector recovery algorithm and its counters:
 
-* A frame of function F enters, and F's tick is due two cycles later. The tick must not write
-  back the word it read before the frame's update. The other trunk's copy of the same sequence
-  number is discarded as a duplicate, not delivered twice.
-* The leading copy of sequence number 0, right after 65,535, is refused by admission. The
-  lagging copy on the other trunk is delivered exactly once.
-* End events of one stream arrive at the pipeline's full rate for longer than 1 ms. The
-  function's reset timeout still runs on time.
-* Refuse ``frerSeqRcvyHistoryLength`` copies in a row. The next copies are counted as rogue until
-  the reset timeout, then delivery resumes.
+=============================================  ==============================================
+Counterexample                                 Checked outcome
+=============================================  ==============================================
+a frame of function F enters and F's tick      at each of 16 offsets of the tick after the
+falls due two cycles later                     frame, the first copy of the number passes and
+                                               the second is discarded
+the leading copy of number 0, right after      the lagging copy on the other trunk is
+65,535, refused by admission                   delivered exactly once
+end events of one function at the pipeline's   300,000 frames take no more than 1.21 million
+full rate for longer than 1 ms                 cycles, and the reset timeout still comes
+``frerSeqRcvyHistoryLength`` copies refused    the next copies are dropped as rogue, and
+in a row                                       delivery resumes after the reset timeout
+=============================================  ==============================================
+
+``top-frer_cases_1`` refuses a copy at admission at the top level too, by a full class queue on
+spur 1 while the other path's copy passes.
 
 Formal
 ------
