@@ -1165,8 +1165,9 @@ Every property is written again as a concurrent assertion in the bound checker o
 ``icn_fe_sva.sv``. The raw reset properties of the FIFO were there already
 (``wr_in_reset_on_raw_reset``, ``rd_in_reset_on_raw_reset``). All of them run and pass in
 ``unit-cdc_fifo``, ``unit-common``, ``unit-bqm_pick``, ``unit-bqm``, ``unit-fe``,
-``unit-spur_mac`` and ``unit-trunk_mac`` on seed 1. ``tb_top`` binds them too and elaborates
-with them, but no top-level test has run with them yet. In simulation the FIFO's scoreboard holds
+``unit-spur_mac`` and ``unit-trunk_mac`` on seed 1. ``tb_top`` binds them too, and every
+top-level test of the last CI rehearsal ran and passed with them (see "Failing or not yet run
+tests"). In simulation the FIFO's scoreboard holds
 every queued entry rather than one. The pick's checker is bound with the bound of N - 1 grants
 at every size.
 
@@ -1411,11 +1412,9 @@ RTL files have no line data, because they hold no statement that Verilator count
 ``icn_switch``, ``icn_ts``, ``icn_fwd`` and three small helpers of the buffer manager. The line
 and branch figures therefore leave out the wiring of the top level.
 
-That point is now counted by the checker's cover property ``c_merge_request_last_nibble``
-rather than by a line of the top-level logs. ``unit-merge`` hits it 4 times on seed 1, and
-``dv/scripts/coverage.py`` run on the data of that test alone reports it as hit. Neither
-``make test`` nor ``make coverage`` has been run in full since, so the figures above are still
-those of the earlier run.
+The request on the last nibble of a frame, which the top-level tests cannot aim exactly (see
+"Top-level tests"), is counted by the checker's cover property ``c_merge_request_last_nibble``
+in every test that binds it. ``unit-merge`` hits it 4 times on seed 1.
 
 Planned tests of units not built yet
 ------------------------------------
