@@ -1416,23 +1416,49 @@ The request on the last nibble of a frame, which the top-level tests cannot aim 
 "Top-level tests"), is counted by the checker's cover property ``c_merge_request_last_nibble``
 in every test that binds it. ``unit-merge`` hits it 4 times on seed 1.
 
-Planned tests of units not built yet
+Corner cases of preemption and gates
 ------------------------------------
 
-These cases are fixed now and wait for their units:
+These cases of the merge sublayer and the gate engine were set down ahead of their RTL. The
+tests that now run them:
 
-* A preemption request on the nibble where the fragment reaches its minimum length, and on the
-  last nibble of a frame.
-* An express frame arriving during verify.
-* Jabber cut-off in the middle of a preemptable fragment.
-* A gate-list swap while a preemptable frame is held.
-* A class closing through SetGateStates 70 us ahead with a 1,522-byte preemptable frame queued:
-  the frame does not start. The same with SetAndHoldMAC: the frame starts, is cut, and the wire
-  is free at the close.
-* A new gate list with a base time in mid-cycle of the old list starts exactly at its base time;
-  a base time in the past is refused.
-* A step of the PTP clock backwards by 1 s while a gate is closed: every gate opens at once and
-  the list waits for a new base time.
+=================================  ==============================================================
+Case                               Tests and what they check
+=================================  ==============================================================
+a request on the nibble where the  ``unit-merge`` places express and hold requests on the exact
+fragment reaches its minimum       nibble (MII) or byte (GMII) and compares every mPacket with the
+length, and on the last nibble of  transmit rules (see "Requests on one nibble").
+a frame                            ``top-preempt_corners`` aims at both at ``addFragSize`` 1 from
+                                   the measured request delay, and ``top-blocking`` at the nibble
+                                   before the minimum and at the last nibble
+an express frame arriving during   ``top-preempt_corners`` holds the partner's respond behind a
+verify                             600-byte frame, sends an express frame while the spur verifies,
+                                   and checks its wait against 125 us and that two 300-byte
+                                   preemptable frames start only after the respond
+jabber cut-off in the middle of a  ``top-preempt_corners`` (a cut-off in a 230-byte continuation,
+preemptable fragment               ``PORT_STATUS`` and the frame refused) and ``unit-merge``
+a gate-list swap while a           ``top-gate_cases``: on spur 0 a swap to a SetAndHoldMAC first
+preemptable frame is held          entry keeps hold for its 100 us and a swap to a SetGateStates
+                                   entry releases the continuation at the swap, and on trunk 12 a
+                                   waiting preemptable frame starts only after the releasing swap,
+                                   with one ``MM_HOLD`` rise. ``unit-gate`` checks hold at swaps
+                                   against its model
+a class closing 70 us ahead with   ``top-gate_spur``: with a SetGateStates close a 1,522-byte
+a preemptable frame queued         frame does not start. A preemptable class needs the hold lead
+                                   (118.4 us on a spur) and the start allowance before any close,
+                                   so with a SetAndHoldMAC close a 400-byte frame does not start
+                                   either. The cut is checked in a 300 us window closed by
+                                   SetAndHoldMAC, where a 400-byte frame starts, hold cuts it, the
+                                   wire is free at the close and the rest follows the release
+a new list with its base time in   ``top-gate_cases`` (the old list holds its last states, the new
+mid-cycle of the old list, and a   one starts exactly at its base, and a base in the past or under
+base time in the past              1 us ahead is refused and counted), ``top-gates`` (random bases
+                                   inside a cycle), ``unit-gate``
+the PTP clock stepped back by      ``top-gate_cases`` steps back by 999,999,000 ns while class 3 is
+about 1 s while a gate is closed   closed. Every gate reads open at once, the waiting frame leaves
+                                   within 5 us, and the list restarts only at the base time of the
+                                   next change written. ``unit-gate`` steps the time both ways
+=================================  ==============================================================
 
 Known issues
 ------------
