@@ -385,7 +385,7 @@ and every capture decoded by tshark with its FCS checked.
 
 Each PHY model also plays the link partner's MAC merge sublayer. It answers the switch's
 verifies, verifies the switch, and sends preemptable frames as SMD-S and SMD-C mPackets, cut at
-planned legal points or preempted by its own express frames. Faults are planted per fragment: a
+chosen legal points or preempted by its own express frames. Faults are planted per fragment: a
 lost fragment, a wrong fragment or frame count, a bad mCRC, a raw mPacket with any delimiter,
 ``rx_er``, a stopped clock or a cut burst. On its receive side it reassembles the switch's
 mPackets and checks each delimiter, count, mCRC, FCS, preamble length and gap, the minimum
@@ -588,7 +588,7 @@ Test                         What it checks
 ``top-qci_1``                every drop reason of stream filtering with the blocked, closed and mark-all-red latches and
                              their clears, with the filter counters and drop reasons read after them
 ``top-qci_2``                a three-entry gate list on PTP time with an octet limit and an IPV class met by frames at
-                             planned phases
+                             chosen phases
 ``top-qci_3``                a meter at 4 and 2 Mb/s under 16 Mb/s of 100-byte frames for 2 ms, whose passed frames must
                              be within two of the burst plus 6 Mb/s (the run of ``unit-meter`` four times faster)
 ``top-mpacket_flood``        both trunks flooded at once for 2.5 ms, back to back with the 12-byte gap, by short bursts

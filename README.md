@@ -27,8 +27,9 @@ reference model.
 ## What works
 
 - Twelve MII spur ports and two GMII trunk ports with preamble and SFD handling, FCS check
-  and generation, length checks, and the 12-byte gap. Spurs have a jabber guard, a receive
-  timeout and a transmit watchdog, each restored only by a counted re-enable.
+  and generation, length checks, and the 12-byte gap. Spurs have a jabber guard and a transmit
+  watchdog, each restored only by a counted re-enable, and a receive timeout that ends a frame
+  whose clock stopped.
 - Frame preemption on every line port in both directions: the Clause 99 merge sublayer at
   nibble granularity on MII and byte granularity on GMII, with SMD-E, SMD-S and SMD-C, frame and
   fragment counts, mCRC, `addFragSize`, verify and respond, hold and release, a second ingress
@@ -42,7 +43,9 @@ reference model.
   four-way hashed FDB with learning after the frame has passed its checks, aging, static and
   multicast entries and software commands.
 - IEEE 802.1Qbv gates on every port with double-buffered 64-entry lists swapped exactly at the
-  base time, a fit check, hold ahead of SetAndHoldMAC, and credit-based shapers per class.
+  base time, a fit check, hold ahead of SetAndHoldMAC and of every close of a preemptable class,
+  and credit-based shapers per class. The tests run them on spurs and trunks, and no test drives
+  the gates or shapers of the host port.
 - Per-stream filtering and policing (128 filters, 16 stream gates, 64 two-rate meters) and
   frame replication and elimination (128 generators, 128 vector recovery functions with a
   history of up to 32, reset timeout, latent-error detection), with R-TAG insertion and removal
@@ -55,8 +58,9 @@ reference model.
   with rate trim, offset, 1PPS and a time bus.
 - A reset of each clock domain alone, with the rules of the interface specification.
 
-Every unit and top-level test passes on seed 1. The known issues, among them the weaknesses
-found by reading that no test drives yet, are listed in `doc/verification.rst`.
+Every test of `make test` passed on seed 1 in the last CI rehearsal, `top-blocking` in a run of
+its own after its first run was stopped from outside. The known issues, among them the
+weaknesses found by reading that no test drives, are listed in `doc/verification.rst`.
 
 ## Measured results
 
@@ -89,8 +93,8 @@ The top-level figures are printed by `make test` (`blocking_spur_ns`, `timestamp
 | --- | --- |
 | `doc/interface.rst` | ports, clocks, frame rules, forwarding, resets, register map |
 | `doc/microarchitecture.rst` | units and the interfaces between them |
-| `doc/verification.rst` | test plan, model checking, known issues |
-| `doc/design_review.rst` | review cases, their fixes and the tests that cover them |
+| `doc/verification.rst` | reference model, unit and top-level tests, model checking, formal proofs, planted faults, coverage, known issues |
+| `doc/design_review.rst` | review cases, later faults of the fit check and faults found by the formal proofs, with their fixes and the tests or proofs that cover them |
 | `syn/README.md` | synthesis, timing constraints, layout and the gate-level check |
 | `sw/icn_switch_regs.h` | register header for software |
 
