@@ -6,7 +6,7 @@ model of its neighbours. The whole switch runs under a SystemVerilog testbench w
 bus-functional models of the PHYs and the APB master, scored by a transaction-level C reference
 model. The merge link protocol and the FRER recovery pipeline were model-checked in Murphi ahead
 of their RTL. The reference model and the top-level tests were written from the interface
-specification, by people who had not read the RTL bodies.
+specification alone, without reference to the RTL bodies.
 
 Every test runs on a fixed seed, from random initial state (``+verilator+rand+reset+2``), with
 the bound SVA checkers of ``dv/sva`` enabled. ``make test`` runs them all and ends with the line
@@ -385,7 +385,7 @@ and every capture decoded by tshark with its FCS checked.
 
 Each PHY model also plays the link partner's MAC merge sublayer. It answers the switch's
 verifies, verifies the switch, and sends preemptable frames as SMD-S and SMD-C mPackets, cut at
-planned legal points or preempted by its own express frames. Faults are planted per fragment: a
+chosen legal points or preempted by its own express frames. Faults are planted per fragment: a
 lost fragment, a wrong fragment or frame count, a bad mCRC, a raw mPacket with any delimiter,
 ``rx_er``, a stopped clock or a cut burst. On its receive side it reassembles the switch's
 mPackets and checks each delimiter, count, mCRC, FCS, preamble length and gap, the minimum
@@ -588,7 +588,7 @@ Test                         What it checks
 ``top-qci_1``                every drop reason of stream filtering with the blocked, closed and mark-all-red latches and
                              their clears, with the filter counters and drop reasons read after them
 ``top-qci_2``                a three-entry gate list on PTP time with an octet limit and an IPV class met by frames at
-                             planned phases
+                             chosen phases
 ``top-qci_3``                a meter at 4 and 2 Mb/s under 16 Mb/s of 100-byte frames for 2 ms, whose passed frames must
                              be within two of the burst plus 6 Mb/s (the run of ``unit-meter`` four times faster)
 ``top-mpacket_flood``        both trunks flooded at once for 2.5 ms, back to back with the 12-byte gap, by short bursts
@@ -826,18 +826,25 @@ with the ingress writer until then. And the SMD-C frame count check alone, and t
 alone, each keep incomplete frames out: with both removed, dropping the final fragment of frame
 n and the SMD-S of frame n+1 lets the continuation of n+1 complete frame n.
 
-Its counterexamples become these tests of the merge sublayer, which is not built yet:
+Its counterexamples are directed cases of ``unit-reassembly``, with the outcome written out in
+the testbench, and of ``top-preempt_errors`` on spur 2 and trunk 12, where the model scores the
+frames and the merge counters are read after each case:
 
-* Drop the final fragment of a preempted frame and send nothing preemptable after it. Nothing is
-  delivered. The next SMD-S aborts the open frame with one reassembly error, and that next frame
-  is delivered whole.
-* Drop the final fragment of frame n and the SMD-S of frame n+1. The continuation of n+1 is
-  refused on its frame count, one reassembly error is counted, neither frame is delivered, and
-  frame n+2 is delivered.
-* Deliver a start fragment while a frame is open. The open frame is aborted and counted, and the
-  new frame is delivered.
-* Start verify at one partner while the other is sending a maximum-length preemptable frame. The
-  respond follows that frame and verify succeeds at the default ``verifyTime``.
+=============================================  ==============================================
+Counterexample                                 Checked outcome
+=============================================  ==============================================
+the final fragment of a preempted frame lost,  nothing delivered until the next SMD-S, which
+nothing preemptable after it                   aborts the open frame with one reassembly
+                                               error, and the next frame delivered whole
+the final fragment of frame n and the SMD-S    the continuation of n+1 refused on its frame
+of frame n+1 lost                              count, one reassembly error, neither frame
+                                               delivered, frame n+2 delivered
+a start fragment while a frame is open         the open frame aborted and counted, the new
+                                               frame delivered
+verify started while the other side sends a    the respond follows that frame within the
+maximum-length preemptable frame               default ``verifyTime`` and verify succeeds, in
+                                               both directions (``top-preempt_errors`` only)
+=============================================  ==============================================
 
 FRER recovery pipeline
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -846,7 +853,7 @@ FRER recovery pipeline
 by one stream over two trunks. Stage 0 reads the recovery word, and stage 1 holds it while
 admission answers. Stage 2 runs vector recovery on the word it read and writes the result at the
 end of the cycle. A frame may enter in slot 0 of every four cycles, and the 1 ms tick runs the
-reset timeout as an operation in slot 3. The only interlock is the planned one: nothing enters
+reset timeout as an operation in slot 3. The only interlock is the design's own. Nothing enters
 while an operation of the same function is in stage 0 or 1, and nothing is forwarded. A ghost
 copy of the function is updated one operation at a time in commit order. After every write, the
 table and the verdict must equal the ghost's, which rules out a lost update or a verdict taken
@@ -875,17 +882,25 @@ The model settled these points of the FRER design:
   the following copies rogue until the reset timeout. This is the standard algorithm, and it is
   counted as rogue.
 
-Its counterexamples become these tests of the FRER unit, which is not built yet:
+Its counterexamples are directed cases of ``unit-frer``, each checked against the testbench's
+model of the vector recovery algorithm and its counters:
 
-* A frame of function F enters, and F's tick is due two cycles later. The tick must not write
-  back the word it read before the frame's update. The other trunk's copy of the same sequence
-  number is discarded as a duplicate, not delivered twice.
-* The leading copy of sequence number 0, right after 65,535, is refused by admission. The
-  lagging copy on the other trunk is delivered exactly once.
-* End events of one stream arrive at the pipeline's full rate for longer than 1 ms. The
-  function's reset timeout still runs on time.
-* Refuse ``frerSeqRcvyHistoryLength`` copies in a row. The next copies are counted as rogue until
-  the reset timeout, then delivery resumes.
+=============================================  ==============================================
+Counterexample                                 Checked outcome
+=============================================  ==============================================
+a frame of function F enters and F's tick      at each of 16 offsets of the tick after the
+falls due two cycles later                     frame, the first copy of the number passes and
+                                               the second is discarded
+the leading copy of number 0, right after      the lagging copy on the other trunk is
+65,535, refused by admission                   delivered exactly once
+end events of one function at the pipeline's   300,000 frames take no more than 1.21 million
+full rate for longer than 1 ms                 cycles, and the reset timeout still comes
+``frerSeqRcvyHistoryLength`` copies refused    the next copies are dropped as rogue, and
+in a row                                       delivery resumes after the reset timeout
+=============================================  ==============================================
+
+``top-frer_cases_1`` refuses a copy at admission at the top level too, by a full class queue on
+spur 1 while the other path's copy passes.
 
 Formal
 ------
@@ -1150,8 +1165,9 @@ Every property is written again as a concurrent assertion in the bound checker o
 ``icn_fe_sva.sv``. The raw reset properties of the FIFO were there already
 (``wr_in_reset_on_raw_reset``, ``rd_in_reset_on_raw_reset``). All of them run and pass in
 ``unit-cdc_fifo``, ``unit-common``, ``unit-bqm_pick``, ``unit-bqm``, ``unit-fe``,
-``unit-spur_mac`` and ``unit-trunk_mac`` on seed 1. ``tb_top`` binds them too and elaborates
-with them, but no top-level test has run with them yet. In simulation the FIFO's scoreboard holds
+``unit-spur_mac`` and ``unit-trunk_mac`` on seed 1. ``tb_top`` binds them too, and every
+top-level test of the last CI rehearsal ran and passed with them (see "Failing or not yet run
+tests"). In simulation the FIFO's scoreboard holds
 every queued entry rather than one. The pick's checker is bound with the bound of N - 1 grants
 at every size.
 
@@ -1396,29 +1412,53 @@ RTL files have no line data, because they hold no statement that Verilator count
 ``icn_switch``, ``icn_ts``, ``icn_fwd`` and three small helpers of the buffer manager. The line
 and branch figures therefore leave out the wiring of the top level.
 
-That point is now counted by the checker's cover property ``c_merge_request_last_nibble``
-rather than by a line of the top-level logs. ``unit-merge`` hits it 4 times on seed 1, and
-``dv/scripts/coverage.py`` run on the data of that test alone reports it as hit. Neither
-``make test`` nor ``make coverage`` has been run in full since, so the figures above are still
-those of the earlier run.
+The request on the last nibble of a frame, which the top-level tests cannot aim exactly (see
+"Top-level tests"), is counted by the checker's cover property ``c_merge_request_last_nibble``
+in every test that binds it. ``unit-merge`` hits it 4 times on seed 1.
 
-Planned tests of units not built yet
+Corner cases of preemption and gates
 ------------------------------------
 
-These cases are fixed now and wait for their units:
+These cases of the merge sublayer and the gate engine were set down ahead of their RTL. The
+tests that now run them:
 
-* A preemption request on the nibble where the fragment reaches its minimum length, and on the
-  last nibble of a frame.
-* An express frame arriving during verify.
-* Jabber cut-off in the middle of a preemptable fragment.
-* A gate-list swap while a preemptable frame is held.
-* A class closing through SetGateStates 70 us ahead with a 1,522-byte preemptable frame queued:
-  the frame does not start. The same with SetAndHoldMAC: the frame starts, is cut, and the wire
-  is free at the close.
-* A new gate list with a base time in mid-cycle of the old list starts exactly at its base time;
-  a base time in the past is refused.
-* A step of the PTP clock backwards by 1 s while a gate is closed: every gate opens at once and
-  the list waits for a new base time.
+=================================  ==============================================================
+Case                               Tests and what they check
+=================================  ==============================================================
+a request on the nibble where the  ``unit-merge`` places express and hold requests on the exact
+fragment reaches its minimum       nibble (MII) or byte (GMII) and compares every mPacket with the
+length, and on the last nibble of  transmit rules (see "Requests on one nibble").
+a frame                            ``top-preempt_corners`` aims at both at ``addFragSize`` 1 from
+                                   the measured request delay, and ``top-blocking`` at the nibble
+                                   before the minimum and at the last nibble
+an express frame arriving during   ``top-preempt_corners`` holds the partner's respond behind a
+verify                             600-byte frame, sends an express frame while the spur verifies,
+                                   and checks its wait against 125 us and that two 300-byte
+                                   preemptable frames start only after the respond
+jabber cut-off in the middle of a  ``top-preempt_corners`` (a cut-off in a 230-byte continuation,
+preemptable fragment               ``PORT_STATUS`` and the frame refused) and ``unit-merge``
+a gate-list swap while a           ``top-gate_cases``: on spur 0 a swap to a SetAndHoldMAC first
+preemptable frame is held          entry keeps hold for its 100 us and a swap to a SetGateStates
+                                   entry releases the continuation at the swap, and on trunk 12 a
+                                   waiting preemptable frame starts only after the releasing swap,
+                                   with one ``MM_HOLD`` rise. ``unit-gate`` checks hold at swaps
+                                   against its model
+a class closing 70 us ahead with   ``top-gate_spur``: with a SetGateStates close a 1,522-byte
+a preemptable frame queued         frame does not start. A preemptable class needs the hold lead
+                                   (118.4 us on a spur) and the start allowance before any close,
+                                   so with a SetAndHoldMAC close a 400-byte frame does not start
+                                   either. The cut is checked in a 300 us window closed by
+                                   SetAndHoldMAC, where a 400-byte frame starts, hold cuts it, the
+                                   wire is free at the close and the rest follows the release
+a new list with its base time in   ``top-gate_cases`` (the old list holds its last states, the new
+mid-cycle of the old list, and a   one starts exactly at its base, and a base in the past or under
+base time in the past              1 us ahead is refused and counted), ``top-gates`` (random bases
+                                   inside a cycle), ``unit-gate``
+the PTP clock stepped back by      ``top-gate_cases`` steps back by 999,999,000 ns while class 3 is
+about 1 s while a gate is closed   closed. Every gate reads open at once, the waiting frame leaves
+                                   within 5 us, and the list restarts only at the base time of the
+                                   next change written. ``unit-gate`` steps the time both ways
+=================================  ==============================================================
 
 Known issues
 ------------
