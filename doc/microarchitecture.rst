@@ -761,7 +761,7 @@ operation in slot 3:
 An operation enters only while no operation of its function is in stage 0 or 1, judged on the
 stages as they stand before the clock edge. One that enters while its function's last
 operation is in stage 2 reads in the next cycle, after that write. This is the rule the
-Murphi model of the test plan checked, and with the background slot three cycles after the
+Murphi model of the FRER pipeline checks, and with the background slot three cycles after the
 frame slot a tick never waits behind a stream of frames of its function. Nothing is
 forwarded. Note that stage 0 is always empty while stage 1 waits, because a frame leaves
 stage 0 in slot 1, when nothing can enter.
@@ -978,8 +978,7 @@ Configuration bus
 ``icn_regs`` decodes ``paddr[15:12]`` into 16 regions and serves regions 0 (global) and 1
 (ports) itself, including the merge registers of ports 0 to 13, which it drives to the ports as
 ``cfg_mm_*`` and to the schedulers as the preemptable class mask. Every other region belongs to
-one unit, and a region whose unit is not wired yet (9 to 12 today) answers ``pslverr`` like 13
-to 15. A present region's unit sees a one-cycle ``cfg_req`` with ``cfg_we``, ``cfg_addr`` (byte
+one unit, and regions 13 to 15, which have none, answer ``pslverr``. A present region's unit sees a one-cycle ``cfg_req`` with ``cfg_we``, ``cfg_addr`` (byte
 offset in the region) and ``cfg_wdata``, and answers with a one-cycle ``cfg_ack`` carrying
 ``cfg_rdata`` and ``cfg_err`` at least one cycle later. Only one request is outstanding. The APB
 access completes on the ack, so a table access simply adds wait states.

@@ -1511,6 +1511,11 @@ Forwarding, buffers and streams
   client at most N grants to the other clients, so it bounds the share but not the wait in cycles,
   which depends on how often hold comes. The storm of ``unit-bqm`` never holds a pick often enough
   to starve a client, so the starvation is shown by ``unit-bqm_pick`` and not by ``unit-bqm``.
+* No test inserts an R-TAG into a preemptable frame that an express frame then cuts, so the
+  editor of the preemptable reader is checked across a cut only with tags removed
+  (``top-gates``).
+* ``unit-bqm_pick`` runs at most 4 clients, and the earlier pick exceeded its bound only at 5
+  and 6, so only ``bqm_pick.sby`` shows that fix.
 * The bounds of ``icn_bqm_pick`` (N - 1 grants to others, N + 1 open cycles) are proved up to 8
   clients. The picks of the buffer manager have 29 to 58 clients, where they are checked only in
   simulation. The wait in open cycles holds only while no client withdraws a request that was
@@ -1586,19 +1591,10 @@ Scheduled traffic and shapers
   window. The interface specification states this behaviour. Keeping the express path closed
   while a preemptable frame is on its way would remove the case, at the cost of the reader's
   start-up on every express frame that meets one, and it has not been done. No test drives it.
-* ``top-gates``, ``top-gate_cases`` and ``top-preempt_corners`` (seed 1) were run on this design
-  while the reference model still followed the earlier rule. ``top-preempt_corners`` passes.
-  ``top-gates`` reports model errors on trunk 12 that the new rule explains: fragments cut by the
-  hold ahead of a close of a preemptable class, which the model takes as cuts with no express
-  frame after them, preemptable frames taken within the new need that the model would not have
-  fitted whole, and ``GATE_STATUS`` reads with hold set ahead of such a close. It also counts
-  more ``MM_HOLD`` rises than the model (15 against 0 on spur 0, 97 against 41 on trunk 12), and
-  a preemptable frame on spur 0 starts 10.3 us after the model's start because hold ahead of a
-  close held it back. No ``TX_OVERRUN`` differs.
-  ``top-gate_cases`` fails in its overrun case, where a 1,522-byte frame of a preemptable class
-  is cut by the hold ahead of the swap, so ``TX_OVERRUN`` stays 0 where the test expects 1, and
-  its hold reads differ in the same way. That run was stopped after the case, and neither test
-  has been run against a model that follows the rule.
+* ``top-gates``, ``top-gate_cases`` and ``top-preempt_corners`` were first run on this design
+  while the reference model still followed the earlier rule, and ``top-gates`` and
+  ``top-gate_cases`` then failed on cuts and hold reads that the new rule explains. After the
+  model followed the rule, all three passed on seed 1 in the last CI rehearsal.
 * Hold ahead of a preemptable close stops every preemptable class for the hold lead, 118.4 us on
   a spur and 1.544 us on a trunk at ``addFragSize`` 0, once per close, and each rise counts
   ``MM_HOLD``. Lists that close preemptable classes often therefore lose that much preemptable
@@ -1612,6 +1608,8 @@ Scheduled traffic and shapers
   this is the specified behaviour, and the ``unit-gate`` case for mutant M36 keeps every gate
   closed during its bursts to avoid it. No test runs 40 ns entries at 5 ns a cycle, the edge of
   the rule.
+* No test drives the gates or shapers of the host port. ``unit-gate``, ``unit-sched`` and every
+  top-level gate test use spurs and trunks only.
 * The host port's shapers take "transmit active" from its reader's busy signal, which only
   approximates the time the frame spends in the extraction buffer.
 
