@@ -95,6 +95,8 @@ FORMAL_TASKS += arb_rr:prove3 arb_rr:prove4 arb_rr:cover
 FORMAL_TASKS += fe_arb:prove3 fe_arb:prove4 fe_arb:cover
 FORMAL_TASKS += bqm_pick:prove3 bqm_pick:prove4 bqm_pick:fair5 bqm_pick:fair6 bqm_pick:prove8
 FORMAL_TASKS += bqm_pick:cover
+FORMAL_TASKS += bqm_rr:keep3 bqm_rr:keep4 bqm_rr:keep5 bqm_rr:keep6 bqm_rr:drop4 bqm_rr:drop6
+FORMAL_TASKS += bqm_rr:cover
 FORMAL_TASKS += cdc_fifo:cover cdc_fifo:prove
 FORMAL_LONG  := cdc_fifo:prove
 

@@ -153,6 +153,12 @@ asks at once the fast group is served every other cycle, so its clients are gran
 of 320 cycles. The header pipeline gets at least one cycle in four. A client other than the
 header pipeline is granted at most every other cycle.
 
+Inside a group the winner is chosen by ``icn_bqm_rr`` a cycle ahead, from the requests other
+than the current pick. Its pointer moves past a winner when the winner is loaded into the
+group's pick register, as in ``icn_bqm_pick`` below, so the picks of a group visit its
+requesters in one strict cycle. A client that keeps its request sees at most 9 grants to other
+trunk and host clients, or 47 to other spur clients, before its own.
+
 The granted access is registered once in the arbiter and then once more in every bank, and a
 bank's copy loads only when that bank is addressed. Each macro's enable, write enable, address
 and data therefore come from a flop of its own bank instead of one flop spread over all 24
@@ -326,6 +332,14 @@ dequeues of one queue are served in the order they issue. After its last word it
 releases the frame with ``rel_*``. The release that brings the reference count to zero splices
 the frame's cells onto the free list in one link write. Two releases of one frame in flight at
 once are forwarded, so the frame is freed exactly once.
+
+Each reader has one release slot and one dequeue slot in the queue manager, and the releases of
+flushed frames come from a FIFO that acts as a 30th release client. Releases issue first, then
+enqueues, frees, dequeues and flushes. The next release and the next dequeue are each picked a
+cycle ahead among their waiting slots by ``icn_bqm_rr``, and a pick that does not issue, because
+another operation goes first or its queue is busy, is kept until it issues. The pointer moves
+past a pick when it is loaded, as in the buffer arbiter, so a waiting release sees at most 29
+releases of other clients before its own and a waiting dequeue at most 28 dequeues.
 
 While ``flush_port`` is high for a port, the queue manager dequeues and releases every frame in
 that port's queues and counts each as ``ICN_RSN_PORT_DOWN`` on that port.

@@ -1082,7 +1082,11 @@ Arbiters
 ~~~~~~~~
 
 ``arb_rr.sby`` checks ``icn_arb_rr`` with free requests and advance, and ``bqm_pick.sby`` checks
-``icn_bqm_pick`` with free requests, enable and hold. ``icn_fe`` fixes its writers at 29, so
+``icn_bqm_pick`` with free requests, enable and hold. ``bqm_rr.sby`` checks ``icn_bqm_rr`` inside
+the pick register of each of its users. In the ``keep`` tasks a pick waits for a free open
+cycle, which stands for the issue of the queue manager's release and dequeue picks. In the
+``drop`` tasks a pick loads on a free turn and is dropped if the next cycle has no enable, as in
+the buffer's groups, whose enable rises once after reset and stays high. ``icn_fe`` fixes its writers at 29, so
 ``fe_arb.sby`` checks a copy of its stage A around an ``icn_arb_rr`` at 3 and 4 writers, with
 the move of the stage's frame left free because it depends on the queues and the frame info port
 behind it. Writers hold an event until it is taken. The bounds count grants to other clients
@@ -1097,6 +1101,9 @@ Unit                Bound
 ``icn_bqm_pick``    a client sees at most N - 1 grants to other clients before its own. It is
                     granted within N + 1 open cycles (enable high and hold low), its grant
                     included, as long as no client withdraws a request that was not granted.
+``icn_bqm_rr``      the same two bounds with a kept pick, where open stands for the issue, and
+                    the bound of N - 1 grants with a dropped pick and an enable that stays
+                    high once it has risen
 ==================  ==========================================================================
 
 A cover reaches each bound, so none is loose. The pick's bounds are proved at 3, 4, 5, 6 and 8
@@ -1105,7 +1112,9 @@ pick gives no grant and moves on, and clients that keep doing so can hold the pi
 waiting client for ever, with no grant to anyone. The earlier pick moved its pointer past the
 client granted, and a pick made under the previous pointer could move it back, so at 5 clients a
 waiting client saw 6 grants to others and at 6 clients 8. The ``fair5`` and ``fair6`` tasks keep
-those two sizes.
+those two sizes. ``icn_bqm_rr`` was built the same way until it took the same rule, and with the
+earlier module the ``keep4``, ``keep5``, ``keep6`` and ``drop6`` tasks fail on ``a_wait``, where
+a waiting client sees N grants to others. The shared pick's bounds are proved at 3 to 6 clients.
 
 Results
 ~~~~~~~
@@ -1135,6 +1144,12 @@ twice in a row, wait of N - 1 grants and of  ``fair5``,
 N + 1 open cycles                            ``fair6``,
                                              ``prove8``
 ``icn_bqm_pick``, covers of both waits at 5  ``cover``     smtbmc yices  20         1 s     reached
+``icn_bqm_rr``: one-hot pick and grant, the  ``keep3`` to  abc pdr       unbounded  1 s     proved
+pick only among requests other than the      ``keep6``,
+current pick, not twice in a row, wait of    ``drop4``,
+N - 1 grants, with a kept pick also of       ``drop6``
+N + 1 open cycles
+``icn_bqm_rr``, covers of both waits at 5    ``cover``     smtbmc yices  20         1 s     reached
 ===========================================  ============  ============  =========  ======  =======
 
 The FIFO's ``prove`` task runs in ``make formal`` with a limit of 15 minutes instead of five.
@@ -1152,8 +1167,10 @@ Every property is written again as a concurrent assertion in the bound checker o
 ``unit-cdc_fifo``, ``unit-common``, ``unit-bqm_pick``, ``unit-bqm``, ``unit-fe``,
 ``unit-spur_mac`` and ``unit-trunk_mac`` on seed 1. ``tb_top`` binds them too and elaborates
 with them, but no top-level test has run with them yet. In simulation the FIFO's scoreboard holds
-every queued entry rather than one. The pick's checker is bound with the bound of N - 1 grants
-at every size.
+every queued entry rather than one. The pick's wait checker is bound with the bound of N - 1
+grants at every size, to ``icn_bqm_pick`` and to the four picks built on ``icn_bqm_rr`` (the
+buffer's fast and slow groups and the queue manager's release and dequeue picks). In
+``unit-bqm`` the buffer's groups reach that bound, and the release pick does not.
 
 ``unit-cdc_fifo`` also sends the stimulus of the earlier counterexample in two ways. A separate
 FIFO replays the 51 steps of the ``short`` trace, one step per nanosecond, with its
@@ -1440,6 +1457,11 @@ the same build folder and passed (``blocking_spur_ns`` 113,711, ``blocking_trunk
 results given under "Code coverage", "Formal" and "Mutants". No test is listed as failing in
 ``dv/tests/known_issues.txt``, which lists only the coverage miss of the next sections.
 
+Since that run the shared round-robin pick of the buffer manager (``icn_bqm_rr``) has taken the
+pointer rule of ``icn_bqm_pick``. On the changed design ``unit-bqm``, ``unit-bqm_pick`` and
+``top-smoke`` were run and passed (seed 1), together with the ``bqm_own``, ``bqm_pick`` and
+``bqm_rr`` formal tasks. The other tests have not run on it.
+
 ``top-reset_tx_release`` failed in the run before, and the failure was the reference model's. A
 copy on trunk 12 made the model decide a 64-byte frame for trunk 13 shortly after its end, before
 the ``PORT_CTRL`` enable that came inside the frame's 2 us end window, and the model took the
@@ -1468,17 +1490,13 @@ Forwarding, buffers and streams
 
 * The allocation, link and frame-info picks of the buffer manager and the release and dequeue
   picks of its queue manager keep a pick until it is granted. Their bound check allows a waiting
-  client at most N grants to the other clients, so it bounds the share but not the wait in cycles,
-  which depends on how often hold comes. The storm of ``unit-bqm`` never holds a pick often enough
+  client at most N - 1 grants to the other clients, so it bounds the share but not the wait in
+  cycles, which depends on how often hold comes. The storm of ``unit-bqm`` never holds a pick often enough
   to starve a client, so the starvation is shown by ``unit-bqm_pick`` and not by ``unit-bqm``.
 * The bounds of ``icn_bqm_pick`` (N - 1 grants to others, N + 1 open cycles) are proved up to 8
-  clients. The picks of the buffer manager have 29 to 58 clients, where they are checked only in
-  simulation. The wait in open cycles holds only while no client withdraws a request that was
-  not granted.
-* The release and dequeue picks of the queue manager are built like the earlier buffer manager
-  pick, with the pointer moved past the client granted, so a pick made under the previous pointer
-  may move it back there too. Their checkers allow N grants to others, and no formal proof covers
-  them.
+  clients, and those of ``icn_bqm_rr`` at 3 to 6. The picks of the buffer manager have 10 to 58
+  clients, where they are checked only in simulation. The wait in open cycles holds only while no
+  client withdraws a request that was not granted.
 * A dequeue pick whose queue is busy waits for it (three cycles at most) rather than giving way to
   another reader.
 * A frame of a stream adds 4 to 7 cycles to the frame-end decision stage, and a frame that waits

@@ -1,9 +1,9 @@
 // Checkers for icn_bqm_pick, bound to every instance
 
-// The wait checker is also bound to the release and dequeue picks of the queue manager.
+// The wait checker is also bound to the picks built on icn_bqm_rr: the buffer's fast and slow
+// groups and the release and dequeue picks of the queue manager.
 module icn_bqm_pick_wait_sva #(
-    parameter int N     = 4,
-    parameter int BOUND = N
+    parameter int N = 4
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -15,8 +15,7 @@ module icn_bqm_pick_wait_sva #(
   endclocking
   default disable iff (!rst_n);
 
-  // A client that keeps its request sees at most BOUND grants to other clients before its own.
-  // The registered pick is bound with N - 1, the queue manager's picks with the default N.
+  // A client that keeps its request sees at most N - 1 grants to other clients before its own
   int passed_q[N];
 
   for (genvar client = 0; client < N; client++) begin : g_client
@@ -29,8 +28,8 @@ module icn_bqm_pick_wait_sva #(
     end
 
     a_bounded_wait :
-    assert property (req[client] && passed_q[client] == BOUND |-> others == '0)
-    else $error("client %0d passed over %0d times", client, BOUND + 1);
+    assert property (req[client] && passed_q[client] == N - 1 |-> others == '0)
+    else $error("client %0d passed over %0d times", client, N);
 
     c_pick_passed_over :
     cover property (req[client] && passed_q[client] == N - 1 && gnt[client]);
@@ -100,8 +99,7 @@ module icn_bqm_pick_sva #(
 endmodule
 
 bind icn_bqm_pick icn_bqm_pick_wait_sva #(
-    .N    (N),
-    .BOUND(N - 1)
+    .N(N)
 ) u_wait_sva (
     .clk  (clk),
     .rst_n(rst_n),

@@ -557,6 +557,25 @@ bind icn_bqm icn_bqm_cover u_cover (
     .flush_queue (u_qm.u_issue.flush_pick_queue_q)
 );
 
+// round robin inside the buffer's fast and slow groups
+bind icn_bqm_buffer icn_bqm_pick_wait_sva #(
+    .N(FAST_N)
+) u_fast_wait_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .req  (arb_fast_req),
+    .gnt  (arb_fast_gnt)
+);
+
+bind icn_bqm_buffer icn_bqm_pick_wait_sva #(
+    .N(SLOW_N)
+) u_slow_wait_sva (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .req  (arb_slow_req),
+    .gnt  (arb_slow_gnt)
+);
+
 // release and dequeue picks of the queue manager
 bind icn_bqm_qm_issue icn_bqm_pick_wait_sva #(
     .N(ICN_NUM_READERS + 1)

@@ -87,6 +87,8 @@ module icn_bqm_buffer #(
   wire [SLOW_N-1:0] arb_slow_wait = arb_slow_req & ~arb_slow_pick_q;
   wire [FAST_N-1:0] arb_fast_next;
   wire [SLOW_N-1:0] arb_slow_next;
+  wire              arb_choose_fast;
+  wire              arb_choose_slow;
 
   icn_bqm_rr #(
       .N(FAST_N)
@@ -94,7 +96,7 @@ module icn_bqm_buffer #(
       .clk  (clk),
       .rst_n(rst_n),
       .req  (arb_fast_wait),
-      .taken(arb_fast_gnt),
+      .load (arb_choose_fast),
       .pick (arb_fast_next)
   );
 
@@ -104,7 +106,7 @@ module icn_bqm_buffer #(
       .clk  (clk),
       .rst_n(rst_n),
       .req  (arb_slow_wait),
-      .taken(arb_slow_gnt),
+      .load (arb_choose_slow),
       .pick (arb_slow_next)
   );
 
@@ -129,8 +131,8 @@ module icn_bqm_buffer #(
   end
 
   wire arb_choose_hdr = arb_choose[TURN_HDR];
-  wire arb_choose_fast = arb_choose[TURN_FAST] || arb_choose[TURN_FAST2];
-  wire arb_choose_slow = arb_choose[TURN_SLOW];
+  assign arb_choose_fast = arb_choose[TURN_FAST] || arb_choose[TURN_FAST2];
+  assign arb_choose_slow = arb_choose[TURN_SLOW];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -241,6 +241,7 @@ module icn_bqm_qm_issue (
   wire [  NR:0] rel_req = {frel_valid, rel_slot_valid_q};
   wire [  NR:0] rel_next;
   wire [  NR:0] rel_taken;
+  wire          rel_load;
   wire [CW-1:0] rel_cell;
   reg  [  NR:0] rel_pick_q;
   wire          cand_rel = |(rel_pick_q & rel_req);
@@ -251,7 +252,7 @@ module icn_bqm_qm_issue (
       .clk  (clk),
       .rst_n(rst_n),
       .req  (rel_req & ~rel_pick_q),
-      .taken(rel_taken),
+      .load (rel_load),
       .pick (rel_next)
   );
 
@@ -273,6 +274,7 @@ module icn_bqm_qm_issue (
   reg [ICN_CLASS_W-1:0] deq_class_q;
   wire [NR-1:0] deq_next;
   wire [NR-1:0] deq_taken;
+  wire deq_load;
   wire [ICN_PORT_W-1:0] deq_next_port;
   wire [ICN_CLIENT_W-1:0] deq_next_client;
   wire [ICN_CLASS_W-1:0] deq_next_class;
@@ -284,7 +286,7 @@ module icn_bqm_qm_issue (
       .clk  (clk),
       .rst_n(rst_n),
       .req  (deq_slot_valid_q & ~deq_pick_q),
-      .taken(deq_taken),
+      .load (deq_load),
       .pick (deq_next)
   );
 
@@ -406,6 +408,8 @@ module icn_bqm_qm_issue (
 
   assign rel_taken   = issue_rel ? rel_pick_q : {(NR + 1) {1'b0}};
   assign deq_taken   = issue_deq ? deq_pick_q : {NR{1'b0}};
+  assign rel_load    = !rel_wait;
+  assign deq_load    = !deq_wait;
   assign desc_pop    = issue_enq;
   assign frel_pop    = issue_rel && rel_pick_q[NR];
   assign flush_issue = issue_flush;
@@ -520,9 +524,9 @@ module icn_bqm_qm_issue (
       flush_pick_q       <= flush_next;
       flush_pick_valid_q <= |flush_port_any;
       flush_pick_queue_q <= {flush_next_port, flush_next_class};
-      if (!rel_wait) rel_pick_q <= rel_next;
+      if (rel_load) rel_pick_q <= rel_next;
 
-      if (!deq_wait) begin
+      if (deq_load) begin
         deq_pick_q   <= deq_next;
         deq_port_q   <= deq_next_port;
         deq_client_q <= deq_next_client;
