@@ -507,8 +507,8 @@ from the descriptor it reads anyway.
 Reassembly
 ----------
 
-``icn_reassembly`` keeps one context (``icn_reassembly_port``) and one set of pending events
-(``icn_reassembly_pend``) for each port set in its ``PRESENT`` mask. The context registers its
+``icn_reassembly`` keeps one context (``icn_reassembly_port``) and one event queue
+(``icn_mac_mib_queue``) for each port set in its ``PRESENT`` mask. The context registers its
 fragment stream and acts on it a cycle later, so a byte reaches ``prx_*`` two cycles after
 ``frag_*``. A start fragment opens the frame and its bytes pass at once. A continuation's frame
 and fragment counts are compared with the context at its ``frag_sof``, which comes at least a
@@ -528,10 +528,11 @@ rules leave open:
 
 Each event adds one to a 10-bit saturating count of its kind. There are ten kinds: the four
 merge counters and the six drop reasons a frame can meet before its first byte is passed
-(``REASSEMBLY``, ``RX_RESET``, ``JABBER``, ``RX_TIMEOUT``, ``RX_ERROR``, ``RUNT``). While the
-port's head slot is empty, a round-robin pick over the nonzero kinds moves the whole count of one
-kind into it, and a round-robin arbiter over the ports moves one head into the output register
-while that is empty. The event port therefore offers at most one event every two cycles, and each
+(``REASSEMBLY``, ``RX_RESET``, ``JABBER``, ``RX_TIMEOUT``, ``RX_ERROR``, ``RUNT``). The event
+queue is the one the line ports use, with every kind merged. While its output register (the
+port's head) is empty, a round-robin pick over the nonzero kinds moves the whole count of one
+kind into it, and a round-robin arbiter over the ports moves one head into the unit's output
+register while that is empty. The event port therefore offers at most one event every two cycles, and each
 event carries in its octet field the number of events it stands for, which the MIB adds in one
 update. "Counter events" below gives the rate and the sizing.
 
@@ -1013,8 +1014,9 @@ merge repeated events of one counter, and the octet field of such an event holds
 events to add to any counter other than the two frame counters. A source that is not in the mask
 always adds one, as before.
 
-Each line port keeps its events in ``icn_mac_mib_queue``. Every source has an 8-bit saturating
-count, and receive drops are split by reason in the port so that each reason has a count of its
+Each line port keeps its events in ``icn_mac_mib_queue``, and so does each port of the
+reassembly unit, with 10-bit counts and every source merged. In a line port every source has an
+8-bit saturating count, and receive drops are split by reason in the port so that each reason has a count of its
 own. ``TX_FRAMES`` carries octets and cannot be merged, so it holds one event at a time and goes
 ahead of the merged counts. A round-robin pick over the nonzero counts loads one output register
 while it is empty. A drop with a reason that the port does not split off is held like
@@ -1069,8 +1071,7 @@ The waits, from the MIB outwards:
   spur. That is at most 72 runts on a trunk and 12 on a spur, and a discard while the port is
   down, which comes at most once per 64-byte frame, gives 14. An 8-bit count (255) is enough.
 
-A full count keeps its value and raises ``overflow`` (reassembly) or ``ev_lost`` (port), and the
-bound checkers fail on either. The MIB's counters are 32 bits wide and wrap, as the interface
+A full count keeps its value and raises ``ev_lost``, and the bound checkers fail on it. The MIB's counters are 32 bits wide and wrap, as the interface
 specification says, so a runt counter of a trunk flooded at the full rate wraps after about
 100 s.
 

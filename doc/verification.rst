@@ -914,14 +914,22 @@ clean OK               a frame ends OK only if it was never aborted, every fragm
 ends once              frames opened minus frames ended (stream end or drop event) is 1 while
                        a frame is live and 0 otherwise, and an end comes only when due
 events                 each event strobe is the one the rules give, and events produced minus
-                       the amounts taken equal what the pending counts, head slots and output
-                       register hold, unless a count has overflowed
+                       the amounts taken equal what the ports' event queues and the unit's
+                       output register hold, unless a count has overflowed
 =====================  ======================================================================
 
 The same properties are written as concurrent assertions in ``icn_reassembly_sva.sv`` and run in
 ``unit-reassembly``. Whether a pending count overflows depends on traffic rates, so it is checked
 in simulation only, by the flood of ``unit-reassembly`` at the rates of the microarchitecture
 ("Event rate under a flood").
+
+Each port's pending events were once kept by a module of the reassembly unit's own, which
+repeated the logic of ``icn_mac_mib_queue``, and the unit now uses that queue. Before the old
+module was removed, the two were put side by side with the same free events and a take only of a
+valid head, as the unit's arbiter gives, and their heads and lost-event outputs were proved equal
+at ``CNT_W`` 10 (k-induction at depth 2 with lemmas that tie their counts, nonzero flags and
+round-robin masks together, and abc pdr without the lemmas, a few seconds each). Swapping two
+kinds in the new queue's inputs fails that proof. The comparison is not part of the tree.
 
 Buffer ownership
 ~~~~~~~~~~~~~~~~
@@ -1121,7 +1129,9 @@ Results
 
 The run times are wall times on the shared machine at a load average of 8 to 10, from one
 ``make formal JOBS=2`` (32 seconds in all) and, for the FIFO's ``prove``, ``normal`` and
-``short`` tasks, from runs on their own. A task proves or reaches all of its properties in one run.
+``short`` tasks, from runs on their own. The ``bqm_rr`` rows come from a later ``make formal``
+with ``FORMAL_TASKS`` set to the buffer manager's tasks. A task proves or reaches all of its
+properties in one run.
 
 ===========================================  ============  ============  =========  ======  =======
 Properties                                   Task          Engine        Depth      Time    Result
@@ -1227,6 +1237,11 @@ survived. M01 (the acknowledge compare of the FIFO's write half) was reported as
 which failed the target, because its line went when the reset handshake took episode tokens.
 The row then left the table, and ``make mutants`` was run again in the same folder: 40 killed,
 M06 proved equivalent, none survived and none not built.
+
+No row lies in a file that the two later changes touched (see "Failing or not yet run tests"),
+so no row left the table. M33 and M34 were run again (``ROWS="M33 M34"``) because the checker
+of their test, ``unit-reassembly``, was rewritten for the new event queues. Both were killed, by
+``a_events`` and ``a_outcome_when_due``, and M06 was again proved equivalent.
 
 ===  ==========  =======  ===============  ============================
 Row  Unit        Kind     Test             Result
@@ -1457,10 +1472,14 @@ the same build folder and passed (``blocking_spur_ns`` 113,711, ``blocking_trunk
 results given under "Code coverage", "Formal" and "Mutants". No test is listed as failing in
 ``dv/tests/known_issues.txt``, which lists only the coverage miss of the next sections.
 
-Since that run the shared round-robin pick of the buffer manager (``icn_bqm_rr``) has taken the
-pointer rule of ``icn_bqm_pick``. On the changed design ``unit-bqm``, ``unit-bqm_pick`` and
-``top-smoke`` were run and passed (seed 1), together with the ``bqm_own``, ``bqm_pick`` and
-``bqm_rr`` formal tasks. The other tests have not run on it.
+Two changes came after that run. The shared round-robin pick of the buffer manager
+(``icn_bqm_rr``) took the pointer rule of ``icn_bqm_pick``, and then the reassembly unit took
+``icn_mac_mib_queue`` for the pending events of its ports. ``unit-bqm``, ``unit-bqm_pick`` and
+``top-smoke`` were run and passed (seed 1) after the first change, together with the ``bqm_own``,
+``bqm_pick`` and ``bqm_rr`` formal tasks. ``unit-reassembly``, ``unit-trunk_mac``,
+``unit-spur_mac`` and ``top-mpacket_flood`` were run and passed after the second, together with
+the ``reassembly`` formal tasks, mutant rows M33 and M34, ``make lint`` and ``make elab``. The
+other tests have not run on the changed design.
 
 ``top-reset_tx_release`` failed in the run before, and the failure was the reference model's. A
 copy on trunk 12 made the model decide a 64-byte frame for trunk 13 shortly after its end, before
@@ -1696,7 +1715,11 @@ Timing and synthesis
   ``SYN_UNITS`` set to the three, the queue taken from trunk 12), they meet the cycle with
   +1.43, +0.41 and +0.73 ns port to port and +1.86, +1.40 and +1.91 ns register to register.
   The worst of ``icn_mib`` is its arbiter path from ``ev_valid`` to ``ev_ready``, which the
-  change does not touch.
+  change does not touch. After the shared pick's pointer change and the reassembly unit's move
+  to ``icn_mac_mib_queue``, ``icn_bqm_qm_issue``, ``icn_bqm_buffer`` and ``icn_reassembly`` were
+  timed alone the same way. They meet the cycle with +0.57, +0.69 and +1.42 ns port to port and
+  +1.87, +1.92 and +1.89 ns register to register. The worst register to register path of the
+  buffer ends at the pointer of the spur group's pick, 9 cells deep.
 * The paths that a gate count had put over the budget meet the cycle when timed in their unit.
   The first two rows were measured after the restructuring, the others on the design before it,
   whose other units are unchanged.

@@ -64,7 +64,6 @@ rtl/mac/icn_mac_tx_line.v
 rtl/mac/icn_spur_tx_guard.v
 rtl/mac/icn_mac_mib_queue.v
 rtl/reasm/icn_reassembly_port.v
-rtl/reasm/icn_reassembly_pend.v
 rtl/reasm/icn_reassembly.v
 rtl/top/icn_switch.v
 rtl/ts/icn_ts_rx_capture.v

@@ -25,7 +25,7 @@ module formal_reassembly (
   localparam int CNT_W = 3;
   localparam int SUM_W = CNT_W + 2;
 
-  // counter number of each event kind, in the order of the pending set
+  // counter number of each event kind, in the order of the port's event queue
   function automatic logic [5:0] kind_counter(input int kind);
     case (kind)
       0: return ICN_MIB_MM_FRAG_RX;
@@ -274,11 +274,11 @@ module formal_reassembly (
       end
     end
 
-    // Pending events: produced minus the amounts emitted is what the pending set, head slot and
+    // Pending events: produced minus the amounts emitted is what the port's event queue and the
     // output register hold, unless an event has ever found its count full
     logic ovf_seen_q = 1'b0;
     always_ff @(posedge clk)
-      ovf_seen_q <= !init_q && (ovf_seen_q || dut.g_port[p].g_present.overflow);
+      ovf_seen_q <= !init_q && (ovf_seen_q || dut.g_port[p].g_present.ev_lost);
 
     wire [KINDS-1:0] produced;
     assign produced[0] = ev_frag_rx;
@@ -292,15 +292,16 @@ module formal_reassembly (
     assign produced[8] = ev_drop && ev_drop_reason == ICN_RSN_RX_ERROR;
     assign produced[9] = ev_drop && ev_drop_reason == ICN_RSN_RUNT;
 
-    wire             head_valid = dut.g_port[p].g_present.u_pend.head_valid;
-    wire [      5:0] head_counter = dut.g_port[p].g_present.u_pend.head_counter;
-    wire [CNT_W-1:0] head_amount = dut.g_port[p].g_present.u_pend.head_amount;
+    wire             head_valid = dut.g_port[p].g_present.u_mib_queue.mib_valid;
+    wire [      5:0] head_counter = dut.g_port[p].g_present.u_mib_queue.mib_counter;
+    wire [     15:0] head_octets = dut.g_port[p].g_present.u_mib_queue.mib_octets;
+    wire [CNT_W-1:0] head_amount = head_octets[CNT_W-1:0];
 
     always_comb begin
       if (!init_q) begin
         a_drop_reason_known : assert (!ev_drop || (|produced[9:4]));
         l_head_legal : assert (!head_valid || legal_counter(head_counter));
-        l_head_amount : assert (!head_valid || head_amount != '0);
+        l_head_amount : assert (!head_valid || (head_amount != '0 && head_octets[15:CNT_W] == '0));
       end
     end
 
@@ -317,15 +318,14 @@ module formal_reassembly (
         emitted_q  <= init_q ? '0 : emitted_q + (emit_now ? SUM_W'(mib_octets) : '0);
       end
 
-      wire [SUM_W-1:0] held = SUM_W'(dut.g_port[p].g_present.u_pend.pnd_count_q[CNT_W*k+:CNT_W]) +
+      wire [CNT_W-1:0] count = dut.g_port[p].g_present.u_mib_queue.mq_count_q[CNT_W*k+:CNT_W];
+      wire [SUM_W-1:0] held = SUM_W'(count) +
           (head_valid && head_counter == kind_counter(k) ? SUM_W'(head_amount) : '0) +
           (out_here ? SUM_W'(dut.out_amount_q) : '0);
 
-      wire [CNT_W-1:0] count = dut.g_port[p].g_present.u_pend.pnd_count_q[CNT_W*k+:CNT_W];
-
       always_comb begin
         if (!init_q) begin
-          l_nonzero : assert (dut.g_port[p].g_present.u_pend.pnd_nonzero_q[k] == (count != '0));
+          l_nonzero : assert (dut.g_port[p].g_present.u_mib_queue.mq_nonzero_q[k] == (count != '0));
           a_events_kept : assert (ovf_seen_q || produced_q - emitted_q == held);
         end
       end

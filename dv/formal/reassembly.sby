@@ -16,7 +16,7 @@ kind: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -I . --top formal_reassembly icn_crc32.v icn_arb_rr.v icn_reassembly_port.v icn_reassembly_pend.v icn_reassembly.v icn_reassembly_ghost.sv formal_reassembly.sv
+read_slang -I . --top formal_reassembly icn_crc32.v icn_arb_rr.v icn_reassembly_port.v icn_mac_mib_queue.v icn_reassembly.v icn_reassembly_ghost.sv formal_reassembly.sv
 prep -top formal_reassembly
 
 [files]
@@ -26,7 +26,7 @@ rtl/include/icn_params.vh
 rtl/common/icn_crc32.v
 rtl/common/icn_arb_rr.v
 rtl/reasm/icn_reassembly_port.v
-rtl/reasm/icn_reassembly_pend.v
+rtl/mac/icn_mac_mib_queue.v
 rtl/reasm/icn_reassembly.v
 dv/sva/icn_reassembly_ghost.sv
 dv/formal/formal_reassembly.sv

@@ -1,4 +1,4 @@
-// Bound checks of the reassembly unit: each port against the ghost model, the pending sets and
+// Bound checks of the reassembly unit: each port against the ghost model, the event queues and
 // the event port
 
 module icn_reassembly_port_sva (
@@ -187,48 +187,6 @@ module icn_reassembly_port_sva (
 
 endmodule
 
-module icn_reassembly_pend_sva #(
-    parameter int CNT_W = 10
-) (
-    input logic             clk,
-    input logic             rst_n,
-    input logic             head_valid,
-    input logic [      5:0] head_counter,
-    input logic [CNT_W-1:0] head_amount,
-    input logic             head_take,
-    input logic             overflow
-);
-
-  `include "icn_drop_reasons.vh"
-  `include "icn_mib_map.vh"
-
-  a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) !overflow)
-  else $error("reassembly event lost: a pending count was full");
-
-  a_take_held :
-  assert property (@(posedge clk) disable iff (!rst_n) head_take |-> head_valid);
-
-  a_head_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid && !head_take |=> head_valid && $stable(head_counter) && $stable(head_amount));
-
-  a_head_amount :
-  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> head_amount != '0);
-
-  a_head_legal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid |-> head_counter inside {ICN_MIB_MM_FRAG_RX, ICN_MIB_MM_SMD_ERROR,
-                                          ICN_MIB_MM_ASS_ERROR, ICN_MIB_MM_ASS_OK,
-                                          ICN_MIB_DROP_BASE + ICN_RSN_REASSEMBLY,
-                                          ICN_MIB_DROP_BASE + ICN_RSN_RX_RESET,
-                                          ICN_MIB_DROP_BASE + ICN_RSN_JABBER,
-                                          ICN_MIB_DROP_BASE + ICN_RSN_RX_TIMEOUT,
-                                          ICN_MIB_DROP_BASE + ICN_RSN_RX_ERROR,
-                                          ICN_MIB_DROP_BASE + ICN_RSN_RUNT});
-
-endmodule
-
 module icn_reassembly_sva #(
     parameter int                   NUM_PORTS = 14,
     parameter logic [NUM_PORTS-1:0] PRESENT   = '1,
@@ -252,7 +210,7 @@ module icn_reassembly_sva #(
 
   localparam int KINDS = 10;
 
-  // counter number of each event kind, in the order of the pending set
+  // counter number of each event kind, in the order of the port's event queue
   function automatic logic [5:0] kind_counter(input int kind);
     case (kind)
       0: return ICN_MIB_MM_FRAG_RX;
@@ -290,8 +248,59 @@ module icn_reassembly_sva #(
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     if (PRESENT[p]) begin : g_present
-      // Events produced minus events taken is what the pending set, its head slot and the
-      // output register hold. The sums wrap two bits above what a port can hold.
+      // Head of the port's event queue
+      wire             head_valid = g_port[p].g_present.u_mib_queue.mib_valid;
+      wire [      5:0] head_counter = g_port[p].g_present.u_mib_queue.mib_counter;
+      wire [     15:0] head_octets = g_port[p].g_present.u_mib_queue.mib_octets;
+      wire [CNT_W-1:0] head_amount = head_octets[CNT_W-1:0];
+      wire             head_take = g_port[p].g_present.u_mib_queue.mib_ready;
+
+      a_no_overflow :
+      assert property (@(posedge clk) disable iff (!rst_n) !g_port[p].g_present.ev_lost)
+      else $error("reassembly event lost: a pending count was full");
+
+      a_take_held :
+      assert property (@(posedge clk) disable iff (!rst_n) head_take |-> head_valid);
+
+      // A head not taken stays as it is. Verilator samples $past of these hierarchical wires
+      // wrongly, so we keep the previous head in flops of our own.
+      logic        held_q;
+      logic [ 5:0] held_counter_q;
+      logic [15:0] held_octets_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          held_q         <= 1'b0;
+          held_counter_q <= '0;
+          held_octets_q  <= '0;
+        end else begin
+          held_q         <= head_valid && !head_take;
+          held_counter_q <= head_counter;
+          held_octets_q  <= head_octets;
+        end
+      end
+
+      a_head_holds :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          held_q |-> head_valid && head_counter == held_counter_q && head_octets == held_octets_q);
+
+      a_head_amount :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          head_valid |-> head_amount != '0 && head_octets < (17'd1 << CNT_W));
+
+      a_head_legal :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          head_valid |-> head_counter inside {ICN_MIB_MM_FRAG_RX, ICN_MIB_MM_SMD_ERROR,
+                                              ICN_MIB_MM_ASS_ERROR, ICN_MIB_MM_ASS_OK,
+                                              ICN_MIB_DROP_BASE + ICN_RSN_REASSEMBLY,
+                                              ICN_MIB_DROP_BASE + ICN_RSN_RX_RESET,
+                                              ICN_MIB_DROP_BASE + ICN_RSN_JABBER,
+                                              ICN_MIB_DROP_BASE + ICN_RSN_RX_TIMEOUT,
+                                              ICN_MIB_DROP_BASE + ICN_RSN_RX_ERROR,
+                                              ICN_MIB_DROP_BASE + ICN_RSN_RUNT});
+
+      // Events produced minus events taken is what the event queue's counts, its output register
+      // and the unit's output register hold. The sums wrap two bits above what a port can hold.
       wire [KINDS-1:0] produced = {
         g_port[p].g_present.ev_drop && g_port[p].g_present.ev_drop_reason == ICN_RSN_RUNT,
         g_port[p].g_present.ev_drop && g_port[p].g_present.ev_drop_reason == ICN_RSN_RX_ERROR,
@@ -323,12 +332,11 @@ module icn_reassembly_sva #(
           end
         end
 
-        wire head_here = g_port[p].g_present.u_pend.head_valid &&
-            g_port[p].g_present.u_pend.head_counter == kind_counter(k);
+        wire head_here = head_valid && head_counter == kind_counter(k);
         wire out_here = mib_valid && mib_port == p && mib_counter == kind_counter(k);
 
-        wire [SUM_W-1:0] held = SUM_W'(g_port[p].g_present.u_pend.pnd_count_q[CNT_W*k+:CNT_W]) +
-            (head_here ? SUM_W'(g_port[p].g_present.u_pend.head_amount) : '0) +
+        wire [CNT_W-1:0] count = g_port[p].g_present.u_mib_queue.mq_count_q[CNT_W*k+:CNT_W];
+        wire [SUM_W-1:0] held = SUM_W'(count) + (head_here ? SUM_W'(head_amount) : '0) +
             (out_here ? SUM_W'(mib_octets) : '0);
 
         a_events_kept :
@@ -344,12 +352,6 @@ module icn_reassembly_sva #(
 endmodule
 
 bind icn_reassembly_port icn_reassembly_port_sva u_sva (.*);
-
-bind icn_reassembly_pend icn_reassembly_pend_sva #(
-    .CNT_W(CNT_W)
-) u_sva (
-    .*
-);
 
 bind icn_reassembly icn_reassembly_sva #(
     .NUM_PORTS(NUM_PORTS),

@@ -1,8 +1,8 @@
 // Preemptable frame reassembly of every line port. Each present port has its own context that
 // turns the port's fragment stream into a receive stream for its preemptable writer, and its own
-// pending set for counter events. One round-robin arbiter moves the ports' events into a
-// single output register in front of the event port. An event carries in its octet field the
-// number of events of its counter that it stands for.
+// event queue, the one the line ports use, with a merged count per kind of event. One round-robin
+// arbiter moves the ports' events into a single output register in front of the event port. An
+// event carries in its octet field the number of events of its counter that it stands for.
 
 module icn_reassembly #(
     parameter                 NUM_PORTS = 14,
@@ -41,16 +41,33 @@ module icn_reassembly #(
   // shared constants, not all of them used here
   /* verilator lint_off UNUSEDPARAM */
   `include "icn_params.vh"
+  `include "icn_drop_reasons.vh"
+  `include "icn_mib_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam PORT_IDX_W = ICN_PORT_W;
+
+  // Counter of each event kind, highest kind first
+  localparam KINDS = 10;
+  localparam [6*KINDS-1:0] KIND_COUNTERS = {
+    ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_RUNT},
+    ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_RX_ERROR},
+    ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_RX_TIMEOUT},
+    ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_JABBER},
+    ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_RX_RESET},
+    ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_REASSEMBLY},
+    ICN_MIB_MM_ASS_OK,
+    ICN_MIB_MM_ASS_ERROR,
+    ICN_MIB_MM_SMD_ERROR,
+    ICN_MIB_MM_FRAG_RX
+  };
 
   wire [      NUM_PORTS-1:0] head_valid;
   wire [    6*NUM_PORTS-1:0] head_counter;
   wire [CNT_W*NUM_PORTS-1:0] head_amount;
   wire [      NUM_PORTS-1:0] head_take;
 
-  // Per-port contexts and pending sets
+  // Per-port contexts and event queues
   genvar p;
   generate
     for (p = 0; p < NUM_PORTS; p = p + 1) begin : g_port
@@ -89,26 +106,39 @@ module icn_reassembly #(
 
         /* verilator lint_off UNUSEDSIGNAL */
         // read by the bound checker only
-        wire overflow;
+        wire        ev_lost;
+        // a merged amount fits in CNT_W bits
+        wire [15:0] head_octets;
         /* verilator lint_on UNUSEDSIGNAL */
 
-        icn_reassembly_pend #(
-            .CNT_W(CNT_W)
-        ) u_pend (
-            .clk           (clk),
-            .rst_n         (rst_n),
-            .ev_frag_rx    (ev_frag_rx),
-            .ev_smd_error  (ev_smd_error),
-            .ev_ass_error  (ev_ass_error),
-            .ev_ass_ok     (ev_ass_ok),
-            .ev_drop       (ev_drop),
-            .ev_drop_reason(ev_drop_reason),
-            .head_valid    (head_valid[p]),
-            .head_counter  (head_counter[6*p+:6]),
-            .head_amount   (head_amount[CNT_W*p+:CNT_W]),
-            .head_take     (head_take[p]),
-            .overflow      (overflow)
+        icn_mac_mib_queue #(
+            .NUM_SRC(KINDS),
+            .CNT_W  (CNT_W)
+        ) u_mib_queue (
+            .clk(clk),
+            .rst_n(rst_n),
+            .ev_valid({
+              ev_drop && ev_drop_reason == ICN_RSN_RUNT,
+              ev_drop && ev_drop_reason == ICN_RSN_RX_ERROR,
+              ev_drop && ev_drop_reason == ICN_RSN_RX_TIMEOUT,
+              ev_drop && ev_drop_reason == ICN_RSN_JABBER,
+              ev_drop && ev_drop_reason == ICN_RSN_RX_RESET,
+              ev_drop && ev_drop_reason == ICN_RSN_REASSEMBLY,
+              ev_ass_ok,
+              ev_ass_error,
+              ev_smd_error,
+              ev_frag_rx
+            }),
+            .ev_counter(KIND_COUNTERS),
+            .ev_octets({(16 * KINDS) {1'b0}}),
+            .mib_valid(head_valid[p]),
+            .mib_ready(head_take[p]),
+            .mib_counter(head_counter[6*p+:6]),
+            .mib_octets(head_octets),
+            .ev_lost(ev_lost)
         );
+
+        assign head_amount[CNT_W*p+:CNT_W] = head_octets[CNT_W-1:0];
 
       end else begin : g_absent
         assign prx_valid[p]                = 1'b0;

@@ -2,7 +2,7 @@
 rtl/common/icn_crc32.v
 rtl/common/icn_arb_rr.v
 rtl/reasm/icn_reassembly_port.v
-rtl/reasm/icn_reassembly_pend.v
+rtl/mac/icn_mac_mib_queue.v
 rtl/reasm/icn_reassembly.v
 dv/sva/icn_handshake_sva.sv
 dv/sva/icn_reassembly_ghost.sv

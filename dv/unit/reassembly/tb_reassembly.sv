@@ -441,11 +441,11 @@ module tb_reassembly;
   always @(posedge clk) begin
     for (int k = 0; k < 10; k++) begin
       int depth;
-      depth = int'(dut.g_port[12].g_present.u_pend.pnd_count_q[PEND_W*k+:PEND_W]);
+      depth = int'(dut.g_port[12].g_present.u_mib_queue.mq_count_q[PEND_W*k+:PEND_W]);
       if (rst_n && depth > max_pending) max_pending = depth;
-      depth = int'(dut.g_port[13].g_present.u_pend.pnd_count_q[PEND_W*k+:PEND_W]);
+      depth = int'(dut.g_port[13].g_present.u_mib_queue.mq_count_q[PEND_W*k+:PEND_W]);
       if (rst_n && depth > max_pending) max_pending = depth;
-      depth = int'(dut.g_port[0].g_present.u_pend.pnd_count_q[PEND_W*k+:PEND_W]);
+      depth = int'(dut.g_port[0].g_present.u_mib_queue.mq_count_q[PEND_W*k+:PEND_W]);
       if (rst_n && depth > max_pending) max_pending = depth;
     end
   end

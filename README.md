@@ -107,7 +107,7 @@ make lint elab test coverage formal mutants
 | `make lint` | Verilator `-Wall` and slang on the full-size build and on the layout configuration (4 spurs, 1 trunk), with every waiver and its reason in `rtl/lint.vlt` and `rtl/lint_layout.vlt` |
 | `make elab` | Yosys reads the design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | the reference model's own test, the register header check, every unit testbench and every top-level test, ending with `N passed, N failed` |
-| `make formal` | SymbiYosys proofs, each with a cover run: reassembly at two ports (fragment-count order, nothing lost or duplicated), the clock-crossing FIFO with both clocks free and resets at any moment (order, no loss or duplication, reset episodes), packet-buffer ownership, FRER recovery exactly once, and the wait bounds of the round-robin arbiter, the frame-end event arbitration and the buffer manager's pick; the verification plan gives each property, its depth and run time |
+| `make formal` | SymbiYosys proofs, each with a cover run: reassembly at two ports (fragment-count order, nothing lost or duplicated), the clock-crossing FIFO with both clocks free and resets at any moment (order, no loss or duplication, reset episodes), packet-buffer ownership, FRER recovery exactly once, and the wait bounds of the round-robin arbiter, the frame-end event arbitration and the buffer manager's two picks; the verification plan gives each property, its depth and run time |
 | `make coverage` | line and branch coverage of the RTL from the unit testbenches, and the hits of the test plan's cover points from every test, out of the data `make test` leaves, with every exclusion and its reason in `dv/coverage/exclusions.txt` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/equiv` |
 | `make model` | the Murphi models of the merge link and the FRER pipeline (outside CI) |
