@@ -929,14 +929,22 @@ clean OK               a frame ends OK only if it was never aborted, every fragm
 ends once              frames opened minus frames ended (stream end or drop event) is 1 while
                        a frame is live and 0 otherwise, and an end comes only when due
 events                 each event strobe is the one the rules give, and events produced minus
-                       the amounts taken equal what the pending counts, head slots and output
-                       register hold, unless a count has overflowed
+                       the amounts taken equal what the ports' event queues and the unit's
+                       output register hold, unless a count has overflowed
 =====================  ======================================================================
 
 The same properties are written as concurrent assertions in ``icn_reassembly_sva.sv`` and run in
 ``unit-reassembly``. Whether a pending count overflows depends on traffic rates, so it is checked
 in simulation only, by the flood of ``unit-reassembly`` at the rates of the microarchitecture
 ("Event rate under a flood").
+
+Each port's pending events were once kept by a module of the reassembly unit's own, which
+repeated the logic of ``icn_mac_mib_queue``, and the unit now uses that queue. Before the old
+module was removed, the two were put side by side with the same free events and a take only of a
+valid head, as the unit's arbiter gives, and their heads and lost-event outputs were proved equal
+at ``CNT_W`` 10 (k-induction at depth 2 with lemmas that tie their counts, nonzero flags and
+round-robin masks together, and abc pdr without the lemmas, a few seconds each). Swapping two
+kinds in the new queue's inputs fails that proof. The comparison is not part of the tree.
 
 Buffer ownership
 ~~~~~~~~~~~~~~~~
@@ -1097,7 +1105,11 @@ Arbiters
 ~~~~~~~~
 
 ``arb_rr.sby`` checks ``icn_arb_rr`` with free requests and advance, and ``bqm_pick.sby`` checks
-``icn_bqm_pick`` with free requests, enable and hold. ``icn_fe`` fixes its writers at 29, so
+``icn_bqm_pick`` with free requests, enable and hold. ``bqm_rr.sby`` checks ``icn_bqm_rr`` inside
+the pick register of each of its users. In the ``keep`` tasks a pick waits for a free open
+cycle, which stands for the issue of the queue manager's release and dequeue picks. In the
+``drop`` tasks a pick loads on a free turn and is dropped if the next cycle has no enable, as in
+the buffer's groups, whose enable rises once after reset and stays high. ``icn_fe`` fixes its writers at 29, so
 ``fe_arb.sby`` checks a copy of its stage A around an ``icn_arb_rr`` at 3 and 4 writers, with
 the move of the stage's frame left free because it depends on the queues and the frame info port
 behind it. Writers hold an event until it is taken. The bounds count grants to other clients
@@ -1112,6 +1124,9 @@ Unit                Bound
 ``icn_bqm_pick``    a client sees at most N - 1 grants to other clients before its own. It is
                     granted within N + 1 open cycles (enable high and hold low), its grant
                     included, as long as no client withdraws a request that was not granted.
+``icn_bqm_rr``      the same two bounds with a kept pick, where open stands for the issue, and
+                    the bound of N - 1 grants with a dropped pick and an enable that stays
+                    high once it has risen
 ==================  ==========================================================================
 
 A cover reaches each bound, so none is loose. The pick's bounds are proved at 3, 4, 5, 6 and 8
@@ -1120,14 +1135,18 @@ pick gives no grant and moves on, and clients that keep doing so can hold the pi
 waiting client for ever, with no grant to anyone. The earlier pick moved its pointer past the
 client granted, and a pick made under the previous pointer could move it back, so at 5 clients a
 waiting client saw 6 grants to others and at 6 clients 8. The ``fair5`` and ``fair6`` tasks keep
-those two sizes.
+those two sizes. ``icn_bqm_rr`` was built the same way until it took the same rule, and with the
+earlier module the ``keep4``, ``keep5``, ``keep6`` and ``drop6`` tasks fail on ``a_wait``, where
+a waiting client sees N grants to others. The shared pick's bounds are proved at 3 to 6 clients.
 
 Results
 ~~~~~~~
 
 The run times are wall times on the shared machine at a load average of 8 to 10, from one
 ``make formal JOBS=2`` (32 seconds in all) and, for the FIFO's ``prove``, ``normal`` and
-``short`` tasks, from runs on their own. A task proves or reaches all of its properties in one run.
+``short`` tasks, from runs on their own. The ``bqm_rr`` rows come from a later ``make formal``
+with ``FORMAL_TASKS`` set to the buffer manager's tasks. A task proves or reaches all of its
+properties in one run.
 
 ===========================================  ============  ============  =========  ======  =======
 Properties                                   Task          Engine        Depth      Time    Result
@@ -1150,6 +1169,12 @@ twice in a row, wait of N - 1 grants and of  ``fair5``,
 N + 1 open cycles                            ``fair6``,
                                              ``prove8``
 ``icn_bqm_pick``, covers of both waits at 5  ``cover``     smtbmc yices  20         1 s     reached
+``icn_bqm_rr``: one-hot pick and grant, the  ``keep3`` to  abc pdr       unbounded  1 s     proved
+pick only among requests other than the      ``keep6``,
+current pick, not twice in a row, wait of    ``drop4``,
+N - 1 grants, with a kept pick also of       ``drop6``
+N + 1 open cycles
+``icn_bqm_rr``, covers of both waits at 5    ``cover``     smtbmc yices  20         1 s     reached
 ===========================================  ============  ============  =========  ======  =======
 
 The FIFO's ``prove`` task runs in ``make formal`` with a limit of 15 minutes instead of five.
@@ -1167,9 +1192,11 @@ Every property is written again as a concurrent assertion in the bound checker o
 ``unit-cdc_fifo``, ``unit-common``, ``unit-bqm_pick``, ``unit-bqm``, ``unit-fe``,
 ``unit-spur_mac`` and ``unit-trunk_mac`` on seed 1. ``tb_top`` binds them too, and every
 top-level test of the last CI rehearsal ran and passed with them (see "Failing or not yet run
-tests"). In simulation the FIFO's scoreboard holds
-every queued entry rather than one. The pick's checker is bound with the bound of N - 1 grants
-at every size.
+tests"), before the change of ``icn_bqm_rr`` below. In simulation the FIFO's scoreboard holds
+every queued entry rather than one. The pick's wait checker is bound with the bound of N - 1
+grants at every size, to ``icn_bqm_pick`` and to the four picks built on ``icn_bqm_rr`` (the
+buffer's fast and slow groups and the queue manager's release and dequeue picks). In
+``unit-bqm`` the buffer's groups reach that bound, and the release pick does not.
 
 ``unit-cdc_fifo`` also sends the stimulus of the earlier counterexample in two ways. A separate
 FIFO replays the 51 steps of the ``short`` trace, one step per nanosecond, with its
@@ -1226,6 +1253,11 @@ survived. M01 (the acknowledge compare of the FIFO's write half) was reported as
 which failed the target, because its line went when the reset handshake took episode tokens.
 The row then left the table, and ``make mutants`` was run again in the same folder: 40 killed,
 M06 proved equivalent, none survived and none not built.
+
+No row lies in a file that the two later changes touched (see "Failing or not yet run tests"),
+so no row left the table. M33 and M34 were run again (``ROWS="M33 M34"``) because the checker
+of their test, ``unit-reassembly``, was rewritten for the new event queues. Both were killed, by
+``a_events`` and ``a_outcome_when_due``, and M06 was again proved equivalent.
 
 ===  ==========  =======  ===============  ============================
 Row  Unit        Kind     Test             Result
@@ -1480,6 +1512,15 @@ the same build folder and passed (``blocking_spur_ns`` 113,711, ``blocking_trunk
 results given under "Code coverage", "Formal" and "Mutants". No test is listed as failing in
 ``dv/tests/known_issues.txt``, which lists only the coverage miss of the next sections.
 
+Two changes came after that run. The shared round-robin pick of the buffer manager
+(``icn_bqm_rr``) took the pointer rule of ``icn_bqm_pick``, and then the reassembly unit took
+``icn_mac_mib_queue`` for the pending events of its ports. ``unit-bqm``, ``unit-bqm_pick`` and
+``top-smoke`` were run and passed (seed 1) after the first change, together with the ``bqm_own``,
+``bqm_pick`` and ``bqm_rr`` formal tasks. ``unit-reassembly``, ``unit-trunk_mac``,
+``unit-spur_mac`` and ``top-mpacket_flood`` were run and passed after the second, together with
+the ``reassembly`` formal tasks, mutant rows M33 and M34, ``make lint`` and ``make elab``. The
+other tests have not run on the changed design.
+
 ``top-reset_tx_release`` failed in the run before, and the failure was the reference model's. A
 copy on trunk 12 made the model decide a 64-byte frame for trunk 13 shortly after its end, before
 the ``PORT_CTRL`` enable that came inside the frame's 2 us end window, and the model took the
@@ -1508,8 +1549,8 @@ Forwarding, buffers and streams
 
 * The allocation, link and frame-info picks of the buffer manager and the release and dequeue
   picks of its queue manager keep a pick until it is granted. Their bound check allows a waiting
-  client at most N grants to the other clients, so it bounds the share but not the wait in cycles,
-  which depends on how often hold comes. The storm of ``unit-bqm`` never holds a pick often enough
+  client at most N - 1 grants to the other clients, so it bounds the share but not the wait in
+  cycles, which depends on how often hold comes. The storm of ``unit-bqm`` never holds a pick often enough
   to starve a client, so the starvation is shown by ``unit-bqm_pick`` and not by ``unit-bqm``.
 * No test inserts an R-TAG into a preemptable frame that an express frame then cuts, so the
   editor of the preemptable reader is checked across a cut only with tags removed
@@ -1517,13 +1558,9 @@ Forwarding, buffers and streams
 * ``unit-bqm_pick`` runs at most 4 clients, and the earlier pick exceeded its bound only at 5
   and 6, so only ``bqm_pick.sby`` shows that fix.
 * The bounds of ``icn_bqm_pick`` (N - 1 grants to others, N + 1 open cycles) are proved up to 8
-  clients. The picks of the buffer manager have 29 to 58 clients, where they are checked only in
-  simulation. The wait in open cycles holds only while no client withdraws a request that was
-  not granted.
-* The release and dequeue picks of the queue manager are built like the earlier buffer manager
-  pick, with the pointer moved past the client granted, so a pick made under the previous pointer
-  may move it back there too. Their checkers allow N grants to others, and no formal proof covers
-  them.
+  clients, and those of ``icn_bqm_rr`` at 3 to 6. The picks of the buffer manager have 10 to 58
+  clients, where they are checked only in simulation. The wait in open cycles holds only while no
+  client withdraws a request that was not granted.
 * A dequeue pick whose queue is busy waits for it (three cycles at most) rather than giving way to
   another reader.
 * A frame of a stream adds 4 to 7 cycles to the frame-end decision stage, and a frame that waits
@@ -1716,7 +1753,11 @@ Timing and synthesis
   ``SYN_UNITS`` set to the three, the queue taken from trunk 12), they meet the cycle with
   +1.43, +0.41 and +0.73 ns port to port and +1.86, +1.40 and +1.91 ns register to register.
   The worst of ``icn_mib`` is its arbiter path from ``ev_valid`` to ``ev_ready``, which the
-  change does not touch.
+  change does not touch. After the shared pick's pointer change and the reassembly unit's move
+  to ``icn_mac_mib_queue``, ``icn_bqm_qm_issue``, ``icn_bqm_buffer`` and ``icn_reassembly`` were
+  timed alone the same way. They meet the cycle with +0.57, +0.69 and +1.42 ns port to port and
+  +1.87, +1.92 and +1.89 ns register to register. The worst register to register path of the
+  buffer ends at the pointer of the spur group's pick, 9 cells deep.
 * The paths that a gate count had put over the budget meet the cycle when timed in their unit.
   The first two rows were measured after the restructuring, the others on the design before it,
   whose other units are unchanged.
