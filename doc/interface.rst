@@ -171,9 +171,11 @@ learned.
 Learning happens after the frame has ended, so a damaged frame never changes the FDB. The SA is
 learned even when the frame is later refused by admission.
 
-The FDB has 512 buckets of 4 ways. The bucket of a key is the XOR of the seven 9-bit slices of
-the 63-bit value ``{3'b000, VID[11:0], MAC[47:0]}``, slice 0 being bits 8:0. A learn does the
-first of these that applies:
+The FDB has ``FDB_ENTRIES / 4`` buckets of 4 ways, 512 at full size. With ``b`` bucket bits,
+the bucket of a key is the XOR of the ``b``-bit slices of the value ``{VID[11:0], MAC[47:0]}``,
+slice 0 being bits ``b - 1:0`` and the last slice filled up with zeros. At full size that is the
+XOR of the seven 9-bit slices of ``{3'b000, VID[11:0], MAC[47:0]}``, and with 256 entries (64
+buckets) the XOR of ten 6-bit slices. A learn does the first of these that applies:
 
 #. An entry with the same MAC and VID exists. A static entry is left alone. A dynamic entry
    takes the new port and its age is set to 3.
@@ -1394,7 +1396,8 @@ FLUSH      5     remove every dynamic entry whose mask shares a port with ``FDB_
 
 WRITE sets found when it replaced an entry of the same key, and bucket full when it failed.
 DELETE sets found when the entry existed. LOOKUP and READ set found on a valid entry. FLUSH
-clears both. A command that is written while busy is set returns ``pslverr``. When it finishes, busy clears
+clears both. A command that is written while busy is set returns ``pslverr``, and so does one
+whose index is at or above ``FDB_ENTRIES``, whatever its operation. When it finishes, busy clears
 and ``FDB_DONE`` is set. A command and learns reach the FDB through one engine, so they take
 effect in the order the engine accepts them, and which comes first for a learn and a command of
 the same cycle is free. A static entry written by software is never changed by learning or

@@ -252,9 +252,10 @@ Forwarding
 ----------
 
 ``icn_fwd`` holds the VLAN table (4,096 entries of member mask, untagged mask and learn enable)
-and the FDB (2,048 entries as 512 buckets of 4 ways in one RAM, hashed on MAC and VID). VLAN
-reads on ``vlan_rd_*`` answer after a fixed 2 cycles with ``vlan_rd_rvalid``. FDB lookups on
-``fdb_lu_*`` and learns on ``learn_*`` are served by one pipelined engine, in order. An
+and the FDB (``FDB_ENTRIES`` entries in one RAM, at full size 2,048 as 512 buckets of 4 ways,
+hashed on MAC and VID). VLAN reads on ``vlan_rd_*`` answer after a fixed 2 cycles with
+``vlan_rd_rvalid``. FDB lookups on ``fdb_lu_*`` and learns on ``learn_*`` are served by one
+pipelined engine, in order. An
 operation on a bucket that has a write in flight waits for it, so two learns of one new address
 make one entry. Software commands from the FDB region are operations of the same engine. Aging
 walks the buckets in the background at a rate set by the age time.

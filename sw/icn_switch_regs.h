@@ -363,6 +363,7 @@
 #define ICN_LAYOUT_QCI_FILTERS             0x20u
 #define ICN_LAYOUT_QCI_METERS              0x8u
 #define ICN_LAYOUT_FRER_FUNCS              0x40u
+#define ICN_LAYOUT_FDB_ENTRIES             0x100u
 
 /* Stream identification (region 10) and FRER (region 12) */
 #define ICN_SID_REG_STRIDE                 0x10u

@@ -1,6 +1,8 @@
 // Bound checkers of the header pipeline, the VLAN table and the FDB engine
 
-module icn_fwd_fdb_sva (
+module icn_fwd_fdb_sva #(
+    parameter int FDB_ENTRIES = 2048
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        init_done,
@@ -43,6 +45,12 @@ module icn_fwd_fdb_sva (
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
+
+  // The table is a power of two from 256 to the 2,048 that the index fields can name
+  initial
+    a_fdb_size :
+    assert (FDB_ENTRIES >= 256 && FDB_ENTRIES <= 2048 && (FDB_ENTRIES & (FDB_ENTRIES - 1)) == 0)
+    else $fatal(1, "FDB_ENTRIES %0d is not a power of two from 256 to 2048", FDB_ENTRIES);
 
   // Request streams hold until taken
   a_lu_hold :
@@ -219,7 +227,9 @@ module icn_hdr_sva (
 
 endmodule
 
-bind icn_fwd_fdb icn_fwd_fdb_sva u_fwd_fdb_sva (
+bind icn_fwd_fdb icn_fwd_fdb_sva #(
+    .FDB_ENTRIES(FDB_ENTRIES)
+) u_fwd_fdb_sva (
     .clk                (clk),
     .rst_n              (rst_n),
     .init_done          (init_done),
@@ -290,25 +300,28 @@ bind icn_hdr icn_hdr_sva u_hdr_sva (
 );
 
 // Test plan cover points
-module icn_fwd_fdb_cover (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        learn_full,
-    input logic        s1_valid,
-    input logic [95:0] s1_ctx,
-    input logic [ 2:0] older_valid,
-    input logic [95:0] rd_ctx,
-    input logic [95:0] bt_ctx,
-    input logic [95:0] dc_ctx
+module icn_fwd_fdb_cover #(
+    parameter int CTX_W = 96
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             learn_full,
+    input logic             s1_valid,
+    input logic [CTX_W-1:0] s1_ctx,
+    input logic [      2:0] older_valid,
+    input logic [CTX_W-1:0] rd_ctx,
+    input logic [CTX_W-1:0] bt_ctx,
+    input logic [CTX_W-1:0] dc_ctx
 );
   localparam logic [3:0] OP_LEARN = 4'd9;
 
   // Operation code in bits 3:0 of a context, MAC and VID in bits 63:4
-  function automatic logic same_learn(logic valid, logic [95:0] older, logic [95:0] younger);
+  function automatic logic same_learn(logic valid, logic [CTX_W-1:0] older,
+                                      logic [CTX_W-1:0] younger);
     return valid && older[3:0] == OP_LEARN && younger[3:0] == OP_LEARN && older[63:4] == younger[63:4];
   endfunction
 
-  function automatic logic learn_of(logic valid, logic [95:0] ctx);
+  function automatic logic learn_of(logic valid, logic [CTX_W-1:0] ctx);
     return valid && ctx[3:0] == OP_LEARN;
   endfunction
 
@@ -326,7 +339,9 @@ module icn_fwd_fdb_cover (
   cover property (@(posedge clk) disable iff (!rst_n) s1_command && learn_in_flight);
 endmodule
 
-bind icn_fwd_fdb icn_fwd_fdb_cover u_cover (
+bind icn_fwd_fdb icn_fwd_fdb_cover #(
+    .CTX_W(CTX_W)
+) u_cover (
     .clk        (clk),
     .rst_n      (rst_n),
     .learn_full (fdb_dc_valid_q && fdb_dc_is_learn && !fdb_dc_hit && !fdb_dc_free_any),

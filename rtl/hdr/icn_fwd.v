@@ -102,7 +102,9 @@ module icn_fwd #(
   wire        fwd_age_ready;
   wire [ 8:0] fwd_age_bucket;
 
-  icn_fwd_regs u_regs (
+  icn_fwd_regs #(
+      .FDB_ENTRIES(FDB_ENTRIES)
+  ) u_regs (
       .clk         (clk),
       .rst_n       (rst_n),
       .walk_done   (walk_done),

@@ -67,8 +67,8 @@ module icn_fwd_fdb #(
 
   // Geometry
   localparam WAYS = 4;
-  localparam BUCKET_W = 9;
-  localparam INDEX_W = BUCKET_W + 2;
+  localparam INDEX_W = $clog2(FDB_ENTRIES);
+  localparam BUCKET_W = INDEX_W - 2;
   localparam ENTRY_W = 80;
   localparam BUCKET_BITS = WAYS * ENTRY_W;
 
@@ -90,8 +90,8 @@ module icn_fwd_fdb #(
   localparam C_WAY_LSB = 83;
   localparam C_LAST_BIT = 85;
   localparam C_BUCKET_LSB = 86;
-  localparam C_WRITES_BIT = 95;
-  localparam CTX_W = 96;
+  localparam C_WRITES_BIT = C_BUCKET_LSB + BUCKET_W;
+  localparam CTX_W = C_WRITES_BIT + 1;
 
   // Engine operations; software codes pass through unchanged
   localparam [3:0] OP_HDR = 4'd8;
@@ -103,15 +103,23 @@ module icn_fwd_fdb #(
   localparam FULL_PTR_W = 3;
   localparam PIPE_OPS = 5;
 
-  // Bucket of a key: XOR of the seven 9-bit slices of {3'b000, VID, MAC}
+  // Bucket of a key: XOR of the BUCKET_W-bit slices of {VID, MAC}, zero-extended to whole
+  // slices, which is seven 9-bit slices of {3'b000, VID, MAC} at full size
+  localparam KEY_W = 60;
+  localparam SLICES = (KEY_W + BUCKET_W - 1) / BUCKET_W;
+
   function [BUCKET_W-1:0] fdb_hash;
     input [47:0] mac;
     input [11:0] vid;
-    reg [62:0] key;
+    reg [SLICES*BUCKET_W-1:0] key;
+    integer slice;
     begin
-      key = {3'b000, vid, mac};
-      fdb_hash = key[8:0] ^ key[17:9] ^ key[26:18] ^ key[35:27] ^ key[44:36] ^ key[53:45] ^
-          key[62:54];
+      key = {SLICES * BUCKET_W{1'b0}};
+      key[KEY_W-1:0] = {vid, mac};
+      fdb_hash = {BUCKET_W{1'b0}};
+      for (slice = 0; slice < SLICES; slice = slice + 1) begin
+        fdb_hash = fdb_hash ^ key[slice*BUCKET_W+:BUCKET_W];
+      end
     end
   endfunction
 
@@ -221,7 +229,7 @@ module icn_fwd_fdb #(
       (fdb_take_cmd && ((cmd_op == ICN_FDB_OP_READ) || (cmd_op == ICN_FDB_OP_FLUSH)));
   wire [BUCKET_W-1:0] fdb_in_bucket = !fdb_in_indexed ? fdb_hash(
       fdb_in_mac, fdb_in_vid
-  ) : fdb_take_age ? age_bucket : cmd_index[10:2];
+  ) : fdb_take_age ? age_bucket[BUCKET_W-1:0] : cmd_index[INDEX_W-1:2];
   wire [CTX_W-1:0] fdb_in_ctx = {
     fdb_op_writes(fdb_in_op),
     fdb_in_bucket,

@@ -1,9 +1,11 @@
 // FDB register region, command sequencer and aging timer. A command write starts one engine
-// operation, or 512 bucket operations for FLUSH, and busy holds until the last one returns. The
+// operation, or one per bucket for FLUSH, and busy holds until the last one returns. The
 // aging timer counts microseconds of 400 core cycles and starts a pass over all buckets every
 // AGE_TIME of them; a pass that comes due while one is running follows it.
 
-module icn_fwd_regs (
+module icn_fwd_regs #(
+    parameter FDB_ENTRIES = 2048
+) (
     input wire clk,
     input wire rst_n,
     input wire walk_done,
@@ -45,7 +47,9 @@ module icn_fwd_regs (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam [8:0] CYCLES_PER_US = 9'd400;
-  localparam [8:0] LAST_BUCKET = 9'd511;
+  localparam integer BUCKETS = FDB_ENTRIES / 4;
+  localparam [8:0] LAST_BUCKET = BUCKETS[8:0] - 9'd1;
+  localparam [11:0] INDEX_LIMIT = FDB_ENTRIES[11:0];
   localparam [31:0] AGE_TIME_RESET = 32'h0000012C;
 
   // Entry fields
@@ -75,7 +79,9 @@ module icn_fwd_regs (
 
   wire fdb_wr = cfg_req && cfg_we;
   wire fdb_op_known = (cfg_wdata[3:0] >= ICN_FDB_OP_LOOKUP) && (cfg_wdata[3:0] <= ICN_FDB_OP_FLUSH);
-  wire fdb_cmd_start = fdb_wr && (cfg_addr == ICN_REG_FDB_CMD) && !fdb_busy_q && fdb_op_known;
+  wire fdb_index_bad = {1'b0, cfg_wdata[26:16]} >= INDEX_LIMIT;
+  wire fdb_cmd_ok = !fdb_busy_q && fdb_op_known && !fdb_index_bad;
+  wire fdb_cmd_start = fdb_wr && (cfg_addr == ICN_REG_FDB_CMD) && fdb_cmd_ok;
   wire fdb_is_flush = fdb_cmd_op_q == ICN_FDB_OP_FLUSH;
   wire fdb_cmd_take = fdb_issue_q && cmd_ready;
 
@@ -192,8 +198,9 @@ module icn_fwd_regs (
       ICN_REG_FDB_AGE_TIME: fdb_rd_data = fdb_age_time_q;
       default: fdb_rd_err = 1'b1;
     endcase
-    // a command written while busy, or with an unknown code, is refused
-    if (cfg_we && (cfg_addr == ICN_REG_FDB_CMD) && (fdb_busy_q || !fdb_op_known)) fdb_rd_err = 1'b1;
+    // a command written while busy, with an unknown code or with an index past the table is
+    // refused
+    if (cfg_we && (cfg_addr == ICN_REG_FDB_CMD) && !fdb_cmd_ok) fdb_rd_err = 1'b1;
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -2,7 +2,12 @@
 
 `timescale 1ns / 1ps
 
-module tb_fdb;
+module tb_fdb #(
+    parameter int FDB_ENTRIES = 2048
+);
+
+  localparam int NB = FDB_ENTRIES / 4;
+  localparam int BW = $clog2(NB);
 
   localparam CYCLES_PER_US = 400;
   localparam [3:0] OP_LOOKUP = 4'd1;
@@ -81,7 +86,9 @@ module tb_fdb;
     end
   end
 
-  icn_fwd dut (
+  icn_fwd #(
+      .FDB_ENTRIES(FDB_ENTRIES)
+  ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
       .init_done       (init_done),
@@ -152,13 +159,14 @@ module tb_fdb;
     bit [47:0] mac;
   } entry_t;
 
-  entry_t model           [512] [4];
+  entry_t model           [NB] [4];
   int     model_full_count[ 15];
 
+  // bit j of the bucket is the XOR of the key bits j, j + BW, j + 2 BW and so on
   function automatic int bucket_of(bit [47:0] mac, bit [11:0] vid);
-    bit [62:0] key = {3'b000, vid, mac};
+    bit [59:0] key = {vid, mac};
     int h = 0;
-    for (int i = 0; i < 7; i++) h ^= int'(key[i*9+:9]);
+    for (int i = 0; i < 60; i++) if (key[i]) h ^= 1 << (i % BW);
     return h;
   endfunction
 
@@ -232,7 +240,7 @@ module tb_fdb;
     bit [47:0] mac;
     mac = {$urandom(seed), $urandom()};
     mac[40] = 1'b0;
-    mac[8:0] = mac[8:0] ^ 9'(bucket_of(mac, vid) ^ b);
+    mac[BW-1:0] = mac[BW-1:0] ^ BW'(bucket_of(mac, vid) ^ (b % NB));
     return mac;
   endfunction
 
@@ -405,11 +413,11 @@ module tb_fdb;
           OP_DELETE: exp_found = model_delete(cmd_mac_pend, cmd_vid_pend);
           OP_READ: begin
             exp_load  = 1;
-            exp_entry = model[cmd_index_pend[10:2]][cmd_index_pend[1:0]];
+            exp_entry = model[int'(cmd_index_pend[10:2])][cmd_index_pend[1:0]];
             exp_found = exp_entry.valid;
           end
           OP_FLUSH: begin
-            if (dut.u_fdb.cmd_index[10:2] != 9'(cmd_flush_next)) fail("flush bucket out of order");
+            if (int'(dut.u_fdb.cmd_index[10:2]) != cmd_flush_next) fail("flush bucket out of order");
             model_flush(cmd_flush_next, cmd_mask_pend);
             cmd_flush_next++;
           end
@@ -417,9 +425,9 @@ module tb_fdb;
         endcase
       end
       if (dut.u_fdb.age_valid && dut.u_fdb.age_ready) begin
-        if (dut.u_fdb.age_bucket != 9'(age_next_bucket)) fail("aging bucket out of order");
+        if (int'(dut.u_fdb.age_bucket) != age_next_bucket) fail("aging bucket out of order");
         model_age(age_next_bucket);
-        age_next_bucket = (age_next_bucket + 1) % 512;
+        age_next_bucket = (age_next_bucket + 1) % NB;
         age_steps++;
       end
       if (fdb_lu_rvalid) begin
@@ -474,7 +482,7 @@ module tb_fdb;
   // Full table compare through READ commands
   task automatic dump_compare(input string when);
     int errors_at_start = errors;
-    for (int i = 0; i < 2048; i++) begin
+    for (int i = 0; i < FDB_ENTRIES; i++) begin
       bit [31:0] lo, hi, ports;
       entry_t e;
       fdb_cmd(OP_READ, 48'd0, 12'd0, 15'd0, 11'(i));
@@ -592,7 +600,7 @@ module tb_fdb;
     bit [14:0] mem, unt;
     bit lrn;
 
-    for (int b = 0; b < 512; b++) for (int w = 0; w < 4; w++) model[b][w] = '0;
+    for (int b = 0; b < NB; b++) for (int w = 0; w < 4; w++) model[b][w] = '0;
     foreach (model_full_count[i]) model_full_count[i] = 0;
 
     repeat (5) @(posedge clk);
@@ -715,7 +723,7 @@ module tb_fdb;
     add_lookup(macs[6], 12'd5);
     add_lookup(macs[7], 12'd5);
     drain();
-    check(cmd_flush_next == 512, "flush did not visit every bucket");
+    check(cmd_flush_next == NB, "flush did not visit every bucket");
 
     // Busy: a command written while one runs is refused
     fdb_wr(REG_PORTS, 32'h0000_0001);
@@ -728,6 +736,22 @@ module tb_fdb;
     do fdb_rd(REG_STATUS, rd); while (rd[0]);
     cfg_access(0, 1, REG_CMD, 32'd6, rd, err);
     check(err, "unknown FDB command accepted");
+
+    // Entry index: the last entry is read, one past the table is refused and changes nothing
+    fdb_cmd(OP_READ, 48'd0, 12'd0, 15'd0, 11'(FDB_ENTRIES - 1));
+    fdb_rd(REG_CMD, rd);
+    check(rd[26:16] == 11'(FDB_ENTRIES - 1), "FDB_CMD index of the last entry not kept");
+    if (FDB_ENTRIES < 2048) begin
+      cfg_access(0, 1, REG_CMD, {5'd0, 11'(FDB_ENTRIES), 12'd0, OP_READ}, rd, err);
+      check(err, "READ of an entry past the table accepted");
+      cfg_access(0, 1, REG_CMD, {5'd0, 11'h7FF, 12'd0, OP_LOOKUP}, rd, err);
+      check(err, "index past the table accepted with LOOKUP");
+      fdb_rd(REG_STATUS, rd);
+      check(!rd[0], "refused command started");
+      fdb_rd(REG_CMD, rd);
+      check(rd[26:16] == 11'(FDB_ENTRIES - 1) && rd[3:0] == OP_READ,
+            "refused command changed FDB_CMD");
+    end
 
     // Lookups in order, racing learns and a WRITE/DELETE on the same keys
     for (int i = 0; i < 300; i++) begin
@@ -755,7 +779,7 @@ module tb_fdb;
 
     // Flush racing learns of other ports
     for (int i = 0; i < 60; i++)
-    add_learn(mac_in_bucket($urandom_range(0, 511), 12'd7, 5000 + i), 12'd7, 4'($urandom_range(0, 3
+    add_learn(mac_in_bucket($urandom_range(0, NB - 1), 12'd7, 5000 + i), 12'd7, 4'($urandom_range(0, 3
               )));
     fork
       fdb_cmd(OP_FLUSH, 48'd0, 12'd0, 15'h000F, 11'd0);
@@ -765,7 +789,7 @@ module tb_fdb;
 
     // Aging: AGE_TIME 4 us, so a pass every 1,600 cycles
     for (int i = 0; i < 20; i++)
-    add_learn(mac_in_bucket($urandom_range(0, 511), 12'd9, 7000 + i), 12'd9, 4'd6);
+    add_learn(mac_in_bucket($urandom_range(0, NB - 1), 12'd9, 7000 + i), 12'd9, 4'd6);
     drain();
     fdb_cmd(OP_WRITE, mac_in_bucket(33, 12'd9, 7100), 12'd9, 15'h0040, 11'd0);
     macs[0] = mac_in_bucket(400, 12'd9, 7200);
@@ -807,12 +831,12 @@ module tb_fdb;
             "entry not removed between 3 and 4 periods");
     end
     repeat (3000) @(posedge clk);
-    check(age_steps >= 5 * 512, $sformatf("only %0d aging steps", age_steps));
-    check(age_steps % 512 == 0, "aging stopped in mid-pass");
+    check(age_steps >= 5 * NB, $sformatf("only %0d aging steps", age_steps));
+    check(age_steps % NB == 0, "aging stopped in mid-pass");
     dump_compare("after aging");
     begin
       automatic int present = 0;
-      for (int b = 0; b < 512; b++)
+      for (int b = 0; b < NB; b++)
       for (int w = 0; w < 4; w++) if (model[b][w].valid && model[b][w].vid == 12'd9) present++;
       check(present == 1, $sformatf("%0d VID 9 entries left, expected only the static", present));
     end
