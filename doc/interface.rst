@@ -19,16 +19,18 @@ Parameter        Full size  Layout configuration  Meaning
 ===============  =========  ====================  ====================================
 ``NUM_SPUR``     12         4                     spur ports present, from port 0
 ``NUM_TRUNK``    2          1                     trunk ports present, from port 12
-``BUF_CELLS``    1,536      1,536                 128-byte buffer cells
-``NUM_DESC``     2,048      2,048                 queue descriptors
-``FDB_ENTRIES``  2,048      2,048                 FDB entries, 4 ways per bucket
+``BUF_CELLS``    1,536      512                   128-byte buffer cells
+``NUM_DESC``     2,048      512                   queue descriptors
+``FDB_ENTRIES``  2,048      256                   FDB entries, 4 ways per bucket
 ``SID_ENTRIES``  128        16                    stream identification entries
 ``QCI_FILTERS``  128        32                    stream filters
 ``QCI_METERS``   64         8                     flow meters
 ``FRER_FUNCS``   128        64                    FRER functions, and stream handles
 ===============  =========  ====================  ====================================
 
-The table sizes are powers of two. Elsewhere this document gives the full size. In a
+``BUF_CELLS`` is a multiple of 128 from 256 to 2,048, ``NUM_DESC`` and ``FDB_ENTRIES`` are
+powers of two from 256 to 2,048, and the other sizes are powers of two. Elsewhere this document
+gives the full size. In a
 configuration with a smaller table, an access that names an entry at or above the table's size,
 by its address or by an index field written to a register, completes with ``pslverr`` and
 changes nothing. The index fields keep their full-size width. A stream handle names a FRER
@@ -1441,8 +1443,8 @@ Offset  Name               Type  Reset     Fields
 ``FREE_CELLS`` counts every cell that can still be handed out. The free list keeps one cell as
 its tail, which is never counted, and every present ingress writer holds one spare cell, which
 counts as in use. Each line port has two writers (express and preemptable) and the host port
-one, so an idle full-size switch reads 1,506 and the layout configuration 1,524. ``FREE_DESC`` reads 2,048
-when idle.
+one, so an idle switch reads ``BUF_CELLS`` less one less its writers, 1,506 at full size and 500
+in the layout configuration. ``FREE_DESC`` reads ``NUM_DESC`` when idle.
 
 When descriptors run short, the copies of one frame take them lowest port first, and each
 copy that takes one lowers the count for the next.

@@ -137,12 +137,14 @@ reset, the MAC takes and discards every byte, so a reader can always finish its 
 Buffer and cells
 ----------------
 
-The buffer is 1,536 cells of 128 bytes, each cell 16 words of 64 bits. A buffer address is
+The buffer is ``BUF_CELLS`` cells of 128 bytes (1,536 at full size), each cell 16 words of 64
+bits. A buffer address is
 ``{cell[10:0], word[3:0]}``. Byte ``n`` of a frame sits in byte lane ``n mod 8`` of its word,
 lane 0 in bits ``[7:0]``. A frame fills its cells in order, and the cells are chained through
 the cell-link RAM.
 
-Cell ``c`` lives in bank ``c / 128``, so a buffer address's bits 14:11 select the bank.
+Cell ``c`` lives in bank ``c / 128``, so a buffer address's bits 14:11 select the bank, and
+there are ``BUF_CELLS / 128`` banks.
 ``icn_bqm`` serves one buffer access per cycle to three groups: the header pipeline, the fast
 group and the slow group. The fast group holds the writers and readers of the trunks, both
 express and preemptable, and of the host port (ten clients). The slow group holds those of the
@@ -297,9 +299,9 @@ are 8 deep, because a frame now spends about 14 cycles between its header and it
 Queues, admission and release
 -----------------------------
 
-``icn_bqm`` keeps 2,048 descriptors and 120 queues (port times 8 plus class), each with head,
-tail, frame count and cell count. One queue-manager pipeline performs every enqueue, dequeue,
-release and flush, one operation per cycle.
+``icn_bqm`` keeps ``NUM_DESC`` descriptors (2,048 at full size) and 120 queues (port times 8
+plus class), each with head, tail, frame count and cell count. One queue-manager pipeline
+performs every enqueue, dequeue, release and flush, one operation per cycle.
 
 Frame info is split by owner. The header result sits in two macros written by the header
 pipeline, the length in a third written at enqueue, and the tail and cell count in a small RAM

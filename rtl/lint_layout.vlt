@@ -7,4 +7,5 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/top/icn_switch.v" -match "Bits of signal 
 lint_off -rule UNUSEDSIGNAL -file "rtl/hdr/icn_stream_id.v" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/hdr/icn_fwd_fdb.v" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/qci/*" -match "Bits of signal are not used*"
+lint_off -rule UNUSEDSIGNAL -file "rtl/bqm/*" -match "Bits of signal are not used*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/frer/*" -match "Bits of signal are not used*"

@@ -364,6 +364,8 @@
 #define ICN_LAYOUT_QCI_METERS              0x8u
 #define ICN_LAYOUT_FRER_FUNCS              0x40u
 #define ICN_LAYOUT_FDB_ENTRIES             0x100u
+#define ICN_LAYOUT_BUF_CELLS               0x200u
+#define ICN_LAYOUT_NUM_DESC                0x200u
 
 /* Stream identification (region 10) and FRER (region 12) */
 #define ICN_SID_REG_STRIDE                 0x10u

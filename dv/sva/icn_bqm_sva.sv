@@ -93,6 +93,14 @@ module icn_bqm_sva #(
   localparam int NQ = 120;
   localparam int NC = 29;
 
+  // Sizes: whole banks of 128 cells up to the 2,048 that a cell number can name, and a power of
+  // two of descriptors up to the 2,048 that a descriptor number can name
+  initial
+    size_legal :
+    assert (BUF_CELLS >= 256 && BUF_CELLS <= 2048 && BUF_CELLS % 128 == 0 && NUM_DESC >= 256 &&
+            NUM_DESC <= 2048 && (NUM_DESC & (NUM_DESC - 1)) == 0)
+    else $fatal(1, "BUF_CELLS %0d or NUM_DESC %0d out of range", BUF_CELLS, NUM_DESC);
+
   // client groups of the buffer arbiter: express trunk and host clients, preemptable trunk ones
   function automatic bit fast_client(int c);
     return (c >= 12 && c <= 14) || c >= 27;

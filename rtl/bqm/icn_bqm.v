@@ -239,7 +239,9 @@ module icn_bqm #(
   );
 
   // Frame info
-  icn_bqm_finfo u_finfo (
+  icn_bqm_finfo #(
+      .BUF_CELLS(BUF_CELLS)
+  ) u_finfo (
       .clk         (clk),
       .rst_n       (rst_n),
       .enable      (init_done_q),
@@ -339,7 +341,10 @@ module icn_bqm #(
   // Queue manager
   wire [ICN_PORT_W-1:0] flush_mib_port;
 
-  icn_bqm_qm u_qm (
+  icn_bqm_qm #(
+      .BUF_CELLS(BUF_CELLS),
+      .NUM_DESC (NUM_DESC)
+  ) u_qm (
       .clk             (clk),
       .rst_n           (rst_n),
       .enable          (init_done_q),

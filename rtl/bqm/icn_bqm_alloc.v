@@ -6,7 +6,7 @@
 
 module icn_bqm_alloc #(
     parameter BUF_CELLS  = 1536,
-    parameter LINK_WORDS = 2048
+    parameter LINK_WORDS = BUF_CELLS
 ) (
     input  wire clk,
     input  wire rst_n,
@@ -44,7 +44,9 @@ module icn_bqm_alloc #(
   localparam NC = ICN_NUM_WRITERS;
   localparam PF_DEPTH = 4;
   localparam PF_CNT_W = 3;
-  localparam [ICN_CELL_W-1:0] LAST_CELL = BUF_CELLS - 1;
+  localparam [ICN_CELL_W-1:0] LAST_CELL = BUF_CELLS[ICN_CELL_W-1:0] - 1'b1;
+  localparam [ICN_CELL_CNT_W-1:0] WALK_FREE = BUF_CELLS[ICN_CELL_CNT_W-1:0] - 1'b1;
+  localparam LINK_AW = $clog2(LINK_WORDS);
 
   // Init walk
   reg                  walk_active_q;
@@ -194,12 +196,12 @@ module icn_bqm_alloc #(
   icn_ram_sp #(
       .DEPTH (LINK_WORDS),
       .WIDTH (ICN_CELL_W),
-      .ADDR_W(ICN_CELL_W)
+      .ADDR_W(LINK_AW)
   ) u_link_ram (
       .clk  (clk),
       .en   (acc_valid_q),
       .we   (acc_write_q),
-      .addr (acc_addr_q),
+      .addr (acc_addr_q[LINK_AW-1:0]),
       .wdata(acc_wdata_q),
       .rdata(ram_rdata)
   );
@@ -260,7 +262,7 @@ module icn_bqm_alloc #(
         pf_cell_q[pf_idx] <= {ICN_CELL_W{1'b0}};
       end
     end else begin
-      if (walk_active_q && (walk_cell_q == LAST_CELL)) fl_free_q <= BUF_CELLS - 1;
+      if (walk_active_q && (walk_cell_q == LAST_CELL)) fl_free_q <= WALK_FREE;
       else if (alloc_take) fl_free_q <= fl_free_minus;
       else fl_free_q <= fl_free_plus;
 

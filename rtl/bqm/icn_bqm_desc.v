@@ -34,7 +34,9 @@ module icn_bqm_desc #(
   localparam POOL_CNT_W = 4;
   localparam FILL_BELOW = 4;
   localparam COUNT_W = 12;
-  localparam [COUNT_W-1:0] LAST_DESC = NUM_DESC - 1;
+  localparam [COUNT_W-1:0] DESC_COUNT = NUM_DESC[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] LAST_DESC = DESC_COUNT - 1'b1;
+  localparam DESC_AW = $clog2(NUM_DESC);
 
   // Init walk
   reg               walk_active_q;
@@ -80,14 +82,14 @@ module icn_bqm_desc #(
   wire [ICN_DESC_W-1:0] ram_rdata;
 
   icn_ram_sp #(
-      .DEPTH (2048),
+      .DEPTH (NUM_DESC),
       .WIDTH (ICN_DESC_W),
-      .ADDR_W(ICN_DESC_W)
+      .ADDR_W(DESC_AW)
   ) u_stack_ram (
       .clk  (clk),
       .en   (walk_active_q || spill || fill),
       .we   (walk_active_q || spill),
-      .addr (ram_addr),
+      .addr (ram_addr[DESC_AW-1:0]),
       .wdata(ram_wdata),
       .rdata(ram_rdata)
   );
@@ -122,9 +124,9 @@ module icn_bqm_desc #(
 
       if (walk_active_q) begin
         if (walk_desc_q == LAST_DESC) begin
-          stack_count_q <= NUM_DESC;
+          stack_count_q <= DESC_COUNT;
           stack_top_q   <= LAST_DESC;
-          free_q        <= NUM_DESC;
+          free_q        <= DESC_COUNT;
         end
       end else begin
         if (spill) begin

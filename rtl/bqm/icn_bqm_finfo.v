@@ -4,7 +4,9 @@
 // Header writes, frame-end reads and reader reads share the rest one per cycle, and read
 // data comes back three cycles after the grant.
 
-module icn_bqm_finfo (
+module icn_bqm_finfo #(
+    parameter BUF_CELLS = 1536
+) (
     input wire clk,
     input wire rst_n,
     input wire enable,
@@ -41,6 +43,7 @@ module icn_bqm_finfo (
   /* verilator lint_on UNUSEDPARAM */
 
   localparam NC = ICN_NUM_READERS;
+  localparam CELL_AW = $clog2(BUF_CELLS);
 
   // Clients: header write in bit 0, frame-end read in bit 1, readers in bits 30:2
   wire [NC+1:0] fi_gnt;
@@ -107,39 +110,39 @@ module icn_bqm_finfo (
     acc_len_q  <= {len_wr_gen, len_wr_len};
   end
 
-  wire [ICN_HDR_W-1:0] hdr_rdata;
+  wire [ ICN_HDR_W-1:0] hdr_rdata;
   wire [ICN_LEN_W+16:0] len_rdata;
 
   icn_ram_sp #(
-      .DEPTH (2048),
+      .DEPTH (BUF_CELLS),
       .WIDTH (ICN_HDR_W),
-      .ADDR_W(ICN_CELL_W)
+      .ADDR_W(CELL_AW)
   ) u_hdr_ram (
       .clk  (clk),
       .en   (acc_hdr_en_q),
       .we   (acc_hdr_we_q),
-      .addr (acc_cell_q),
+      .addr (acc_cell_q[CELL_AW-1:0]),
       .wdata(acc_hdr_q),
       .rdata(hdr_rdata)
   );
 
   icn_ram_sp #(
-      .DEPTH (2048),
+      .DEPTH (BUF_CELLS),
       .WIDTH (ICN_LEN_W + 17),
-      .ADDR_W(ICN_CELL_W)
+      .ADDR_W(CELL_AW)
   ) u_len_ram (
       .clk  (clk),
       .en   (acc_len_en_q),
       .we   (acc_len_we_q),
-      .addr (acc_cell_q),
+      .addr (acc_cell_q[CELL_AW-1:0]),
       .wdata(acc_len_q),
       .rdata(len_rdata)
   );
 
   // Read return and output stages
-  reg [         NC:0] ret_reader_q;
-  reg [         NC:0] out_rvalid_q;
-  reg [ICN_HDR_W-1:0] out_hdr_q;
+  reg [          NC:0] ret_reader_q;
+  reg [          NC:0] out_rvalid_q;
+  reg [ ICN_HDR_W-1:0] out_hdr_q;
   reg [ICN_LEN_W+16:0] out_len_q;
 
   always @(posedge clk or negedge rst_n) begin

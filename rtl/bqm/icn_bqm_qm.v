@@ -6,7 +6,10 @@
 // in S1 to S3, so queue state needs no forwarding. Each descriptor's link also holds the length
 // of the frame linked after it, so a dequeue learns the new head's length from the link it reads.
 
-module icn_bqm_qm (
+module icn_bqm_qm #(
+    parameter BUF_CELLS = 1536,
+    parameter NUM_DESC  = 2048
+) (
     input wire clk,
     input wire rst_n,
     input wire enable,
@@ -85,6 +88,7 @@ module icn_bqm_qm (
   localparam LW = ICN_LEN_W;
   localparam NR = ICN_NUM_READERS;
   localparam FLUSH_FIFO_DEPTH = 4;
+  localparam DESC_AW = $clog2(NUM_DESC);
 
   // S0: issue
   wire s1_enq_q;
@@ -249,7 +253,9 @@ module icn_bqm_qm (
   /* verilator lint_on UNUSEDSIGNAL */
   wire           s2_rel_last;
 
-  icn_bqm_qm_refs u_refs (
+  icn_bqm_qm_refs #(
+      .CELLS(BUF_CELLS)
+  ) u_refs (
       .clk            (clk),
       .rst_n          (rst_n),
       .s1_rel         (s1_rel_q),
@@ -298,19 +304,22 @@ module icn_bqm_qm (
   end
 
   // S2: descriptor RAMs
-  wire              s2_qempty = (s2_qframes == {NW{1'b0}});
-  wire [CW+NCW-1:0] ddata_rdata;
+  wire                  s2_qempty = (s2_qframes == {NW{1'b0}});
+  wire [    CW+NCW-1:0] ddata_rdata;
 
   // link to the next descriptor, with the length of the frame it holds
+  wire [ICN_DESC_W-1:0] s2_dnext_addr = s2_enq_q ? s2_qtail : s2_qhead;
+  wire [ICN_DESC_W-1:0] s2_ddata_addr = s2_enq_q ? s2_desc_q : s2_qhead;
+
   icn_ram_sp #(
-      .DEPTH (2048),
+      .DEPTH (NUM_DESC),
       .WIDTH (LW + ICN_DESC_W),
-      .ADDR_W(ICN_DESC_W)
+      .ADDR_W(DESC_AW)
   ) u_desc_next_ram (
       .clk  (clk),
       .en   ((s2_enq_q || s2_deq_q) && !s2_qempty),
       .we   (s2_enq_q),
-      .addr (s2_enq_q ? s2_qtail : s2_qhead),
+      .addr (s2_dnext_addr[DESC_AW-1:0]),
       .wdata({s2_len_q, s2_desc_q}),
       .rdata(dnext_rdata_all)
   );
@@ -318,14 +327,14 @@ module icn_bqm_qm (
   assign dnext_rdata = dnext_rdata_all[ICN_DESC_W-1:0];
 
   icn_ram_sp #(
-      .DEPTH (2048),
+      .DEPTH (NUM_DESC),
       .WIDTH (CW + NCW),
-      .ADDR_W(ICN_DESC_W)
+      .ADDR_W(DESC_AW)
   ) u_desc_data_ram (
       .clk  (clk),
       .en   (s2_enq_q || (s2_deq_q && !s2_qempty)),
       .we   (s2_enq_q),
-      .addr (s2_enq_q ? s2_desc_q : s2_qhead),
+      .addr (s2_ddata_addr[DESC_AW-1:0]),
       .wdata({s2_ncells_q, s2_cell_q}),
       .rdata(ddata_rdata)
   );

@@ -5,7 +5,7 @@
 // register, so back-to-back releases of one frame see each other and the last one is found once.
 
 module icn_bqm_qm_refs #(
-    parameter CELLS = 2048
+    parameter CELLS = 1536
 ) (
     input wire clk,
     input wire rst_n,
@@ -38,6 +38,8 @@ module icn_bqm_qm_refs #(
   localparam ROW_W = CW - NCW;
   localparam REF_ROWS = (CELLS + (1 << NCW) - 1) >> NCW;
   localparam ROW_BITS = NCW << NCW;
+  localparam CELL_AW = $clog2(CELLS);
+  localparam ROW_AW = (REF_ROWS > 1) ? $clog2(REF_ROWS) : 1;
 
   // Frame records
   wire s1_access = s1_rel || s1_enq_first;
@@ -45,12 +47,12 @@ module icn_bqm_qm_refs #(
   icn_ram_sp #(
       .DEPTH (CELLS),
       .WIDTH (CW + NCW),
-      .ADDR_W(CW)
+      .ADDR_W(CELL_AW)
   ) u_frame_ram (
       .clk  (clk),
       .en   (s1_access),
       .we   (s1_enq_first),
-      .addr (s1_cell),
+      .addr (s1_cell[CELL_AW-1:0]),
       .wdata({s1_ncells, s1_tail}),
       .rdata({s2_frame_ncells, s2_frame_tail})
   );
@@ -84,14 +86,14 @@ module icn_bqm_qm_refs #(
   icn_ram_1r1w #(
       .DEPTH (REF_ROWS),
       .WIDTH (ROW_BITS),
-      .ADDR_W(ROW_W)
+      .ADDR_W(ROW_AW)
   ) u_refs_ram (
       .clk    (clk),
       .wr_en  (s2_write),
-      .wr_addr(s2_row),
+      .wr_addr(s2_row[ROW_AW-1:0]),
       .wr_data(row_new),
       .rd_en  (s1_access),
-      .rd_addr(s1_row),
+      .rd_addr(s1_row[ROW_AW-1:0]),
       .rd_data(row_rdata)
   );
 

@@ -2,7 +2,10 @@
 // below 15 is port c's express writer or reader, client 15 + p the preemptable one of port p.
 `timescale 1ns / 1ps
 
-module tb_bqm;
+module tb_bqm #(
+    parameter int BUF_CELLS = 1536,
+    parameter int NUM_DESC  = 2048
+);
 
   `include "icn_params.vh"
   `include "icn_reg_map.vh"
@@ -12,8 +15,8 @@ module tb_bqm;
   localparam int NP = 15;
   localparam int NC = 29;
   localparam int NQ = 120;
-  localparam int CELLS = 1536;
-  localparam int DESCS = 2048;
+  localparam int CELLS = BUF_CELLS;
+  localparam int DESCS = NUM_DESC;
   localparam int INIT_FREE = CELLS - 1;
   localparam int WAIT_MAX = 20000;
   // QUEUE_MAX_SDU of queue q at this offset + 4q, from the interface specification
