@@ -24,21 +24,26 @@ Parameter        Full size  Layout configuration  Meaning
 ``FDB_ENTRIES``  2,048      256                   FDB entries, 4 ways per bucket
 ``SID_ENTRIES``  128        16                    stream identification entries
 ``QCI_FILTERS``  128        32                    stream filters
+``QCI_GATES``    16         8                     stream gates
 ``QCI_METERS``   64         8                     flow meters
 ``FRER_FUNCS``   128        64                    FRER functions, and stream handles
 ===============  =========  ====================  ====================================
 
-``BUF_CELLS`` is a multiple of 128 from 256 to 2,048, ``NUM_DESC`` and ``FDB_ENTRIES`` are
-powers of two from 256 to 2,048, and the other sizes are powers of two. Elsewhere this document
-gives the full size. In a
-configuration with a smaller table, an access that names an entry at or above the table's size,
-by its address or by an index field written to a register, completes with ``pslverr`` and
+``BUF_CELLS`` is a multiple of 128 from 256 to 2,048. ``NUM_DESC`` and ``FDB_ENTRIES`` are
+powers of two from 256 to 2,048, ``QCI_GATES`` is a power of two from 2 to 16, and the other
+sizes are powers of two. Elsewhere this document gives the full size.
+
+In a configuration with a smaller table, an access that names an entry at or above the table's
+size, by its address or by an index field written to a register, completes with ``pslverr`` and
 changes nothing. The index fields keep their full-size width. A stream handle names a FRER
 function, so a handle at or above ``FRER_FUNCS`` is refused in ``STREAM_CTRL`` and
-``FILTER_KEY`` alike. For example, with 16 stream identification entries, a read of
-0xA100 (entry 16) and a write of 40 to ``METER_SELECT`` with 8 meters both answer
-``pslverr``. The 16 stream gates, the meter refresh every 640 ns and every other timing rule are
-the same at every size.
+``FILTER_KEY`` alike, and a gate at or above ``QCI_GATES`` is refused in ``GATE_SELECT`` and in
+the gate field of ``FILTER_CTRL``. ``FDB_CMD`` refuses an entry index at or above
+``FDB_ENTRIES`` whatever its operation. For example, with 16 stream identification entries, a
+read of 0xA100 (entry 16) and a write of 40 to ``METER_SELECT`` with 8 meters both answer
+``pslverr``. The meter refresh every 640 ns, the 48-cycle bound of a gate change and every other
+timing rule are the same at every size. The buffer size shows in ``FREE_CELLS`` and the
+descriptor count in ``FREE_DESC`` (Buffer and queues).
 
 Port numbers never change with the configuration: spurs are 0 to 11, trunks 12 and 13, the host
 port 14. A port that is not present has no logic, is never a VLAN member in effect, and reads as
@@ -1398,8 +1403,7 @@ FLUSH      5     remove every dynamic entry whose mask shares a port with ``FDB_
 
 WRITE sets found when it replaced an entry of the same key, and bucket full when it failed.
 DELETE sets found when the entry existed. LOOKUP and READ set found on a valid entry. FLUSH
-clears both. A command that is written while busy is set returns ``pslverr``, and so does one
-whose index is at or above ``FDB_ENTRIES``, whatever its operation. When it finishes, busy clears
+clears both. A command that is written while busy is set returns ``pslverr``. When it finishes, busy clears
 and ``FDB_DONE`` is set. A command and learns reach the FDB through one engine, so they take
 effect in the order the engine accepts them, and which comes first for a learn and a command of
 the same cycle is free. A static entry written by software is never changed by learning or

@@ -356,9 +356,10 @@
 #define ICN_TS_FIFO_PTR_W                  0x4u
 #define ICN_TS_TRACK                       0x4u
 
-/* Table sizes of the layout build. ICN_SID_ENTRIES, ICN_FRER_FUNCS, ICN_QCI_FILTERS and
- * ICN_QCI_METERS give the full size. A build with smaller tables answers pslverr to any access
- * that names an entry at or above its own size. */
+/* Table sizes of the layout build. ICN_SID_ENTRIES, ICN_FRER_FUNCS, ICN_QCI_FILTERS,
+ * ICN_QCI_GATES and ICN_QCI_METERS give the full size, as does the interface specification for
+ * the buffer, the descriptors and the FDB. A build with smaller tables answers pslverr to any
+ * access that names an entry at or above its own size. */
 #define ICN_LAYOUT_SID_ENTRIES             0x10u
 #define ICN_LAYOUT_QCI_FILTERS             0x20u
 #define ICN_LAYOUT_QCI_METERS              0x8u
@@ -366,6 +367,7 @@
 #define ICN_LAYOUT_FDB_ENTRIES             0x100u
 #define ICN_LAYOUT_BUF_CELLS               0x200u
 #define ICN_LAYOUT_NUM_DESC                0x200u
+#define ICN_LAYOUT_QCI_GATES               0x8u
 
 /* Stream identification (region 10) and FRER (region 12) */
 #define ICN_SID_REG_STRIDE                 0x10u

@@ -1,6 +1,7 @@
 // Stream filtering and policing: sizes, region 11 offsets, table words and operations
 
-// full-size filters and meters, the defaults of the top's QCI_FILTERS and QCI_METERS
+// full-size filters, gates and meters, the defaults of the top's QCI_FILTERS, QCI_GATES and
+// QCI_METERS
 localparam ICN_QCI_FILTERS  = 128;
 localparam ICN_QCI_GATES    = 16;
 localparam ICN_QCI_METERS   = 64;

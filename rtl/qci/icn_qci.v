@@ -1,5 +1,5 @@
-// Per-stream filtering and policing (IEEE 802.1Qci): stream filters, 16 stream gates and
-// flow meters, run as one step of the frame-end pipeline between the header checks and
+// Per-stream filtering and policing (IEEE 802.1Qci): stream filters, stream gates and flow
+// meters, run as one step of the frame-end pipeline between the header checks and
 // admission. The frame-end pipeline hands in each good frame and gets a pass or a drop reason,
 // and possibly a new class, in order. Meter refreshes, latch clears, meter register accesses
 // and the reset walk are operations of the same pipeline, which is the only writer of the
@@ -7,6 +7,7 @@
 
 module icn_qci #(
     parameter FILTERS    = 128,
+    parameter GATES      = 16,
     parameter METERS     = 64,
     parameter FRER_FUNCS = 128
 ) (
@@ -50,105 +51,108 @@ module icn_qci #(
 );
 
   // match
-  wire         cmp_skip;
-  wire         cmp_stream;
-  wire [  6:0] cmp_handle;
-  wire [  2:0] cmp_pcp;
-  wire         tree_load;
-  wire         mt_hit;
-  wire [  6:0] mt_filter;
-  wire [ 22:0] mt_ctrl;
-  wire         key_we;
-  wire         ctrl_we;
-  wire [  6:0] filter_sel;
-  wire [ 12:0] key_wdata;
-  wire [ 22:0] ctrl_wdata;
-  wire [ 12:0] key_rdata;
-  wire [ 22:0] ctrl_rdata;
+  wire        cmp_skip;
+  wire        cmp_stream;
+  wire [ 6:0] cmp_handle;
+  wire [ 2:0] cmp_pcp;
+  wire        tree_load;
+  wire        mt_hit;
+  wire [ 6:0] mt_filter;
+  wire [22:0] mt_ctrl;
+  wire        key_we;
+  wire        ctrl_we;
+  wire [ 6:0] filter_sel;
+  wire [12:0] key_wdata;
+  wire [22:0] ctrl_wdata;
+  wire [12:0] key_rdata;
+  wire [22:0] ctrl_rdata;
 
   // pipeline entry
-  wire         sw_valid;
-  wire         sw_ready;
-  wire [  2:0] sw_kind;
-  wire [  6:0] sw_index;
-  wire [  2:0] sw_field;
-  wire [ 31:0] sw_wdata;
-  wire         sw_done;
-  wire [ 31:0] sw_rdata;
-  wire [  4:0] busy_valid;
-  wire [ 29:0] busy_meter;
-  wire         op_valid;
-  wire [  2:0] op_kind;
-  wire         op_meter_use;
-  wire [  5:0] op_meter;
-  wire         op_hit;
-  wire [  6:0] op_filter;
-  wire [ 22:0] op_ctrl;
-  wire         op_dei;
-  wire [ 10:0] op_len;
-  wire [  3:0] op_port;
-  wire [  6:0] op_index;
-  wire [  2:0] op_field;
-  wire [ 31:0] op_wdata;
-  wire         walk_done;
+  wire        sw_valid;
+  wire        sw_ready;
+  wire [ 2:0] sw_kind;
+  wire [ 6:0] sw_index;
+  wire [ 2:0] sw_field;
+  wire [31:0] sw_wdata;
+  wire        sw_done;
+  wire [31:0] sw_rdata;
+  wire [ 4:0] busy_valid;
+  wire [29:0] busy_meter;
+  wire        op_valid;
+  wire [ 2:0] op_kind;
+  wire        op_meter_use;
+  wire [ 5:0] op_meter;
+  wire        op_hit;
+  wire [ 6:0] op_filter;
+  wire [22:0] op_ctrl;
+  wire        op_dei;
+  wire [10:0] op_len;
+  wire [ 3:0] op_port;
+  wire [ 6:0] op_index;
+  wire [ 2:0] op_field;
+  wire [31:0] op_wdata;
+  wire        walk_done;
   // the slot and sweep position are for the bound checkers
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [  1:0] slot;
-  wire [  5:0] sweep_meter;
+  wire [ 1:0] slot;
+  wire [ 5:0] sweep_meter;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // gates
-  wire [ 15:0] gate_open;
-  wire [ 63:0] gate_ipv;
-  wire [ 15:0] gate_oct_valid;
-  wire [447:0] gate_oct;
-  wire [ 15:0] gate_new;
-  wire [ 15:0] gate_inv_en;
-  wire [ 15:0] gate_oct_en;
-  wire [127:0] filter_blocked;
-  wire [ 15:0] gate_inv;
-  wire [ 15:0] gate_octx;
-  wire [767:0] adm_sec;
-  wire [479:0] adm_ns;
-  wire [479:0] adm_cycle;
-  wire [ 63:0] adm_len;
-  wire [ 15:0] adm_open;
-  wire [ 63:0] adm_ipv;
-  wire         chg_valid;
-  wire [  3:0] chg_gate;
-  wire         chg_done;
-  wire         chg_accept;
-  wire         lr_wr_en;
-  wire [  7:0] lr_wr_addr;
-  wire [ 62:0] lr_wr_data;
-  wire         lr_rd_req;
-  wire [  7:0] lr_rd_addr;
-  wire         lr_rd_gnt;
-  wire         lr_rd_valid;
-  wire [ 62:0] lr_rd_data;
-  wire [ 15:0] st_run;
-  wire [ 15:0] st_pend;
-  wire [ 15:0] st_half;
-  wire [ 47:0] st_entry;
-  wire [767:0] st_oper_sec;
-  wire [479:0] st_oper_ns;
-  wire [479:0] st_oper_cycle;
-  wire [ 63:0] st_oper_len;
-  wire         gate_init_done;
+  // gates, each with two lists of 8 entries in the list RAM
+  localparam NG = GATES;
+  localparam LIST_AW = $clog2(NG) + 4;
+
+  wire [     NG-1:0] gate_open;
+  wire [   NG*4-1:0] gate_ipv;
+  wire [     NG-1:0] gate_oct_valid;
+  wire [  NG*28-1:0] gate_oct;
+  wire [     NG-1:0] gate_new;
+  wire [     NG-1:0] gate_inv_en;
+  wire [     NG-1:0] gate_oct_en;
+  wire [      127:0] filter_blocked;
+  wire [     NG-1:0] gate_inv;
+  wire [     NG-1:0] gate_octx;
+  wire [  NG*48-1:0] adm_sec;
+  wire [  NG*30-1:0] adm_ns;
+  wire [  NG*30-1:0] adm_cycle;
+  wire [   NG*4-1:0] adm_len;
+  wire [     NG-1:0] adm_open;
+  wire [   NG*4-1:0] adm_ipv;
+  wire               chg_valid;
+  wire [        3:0] chg_gate;
+  wire               chg_done;
+  wire               chg_accept;
+  wire               lr_wr_en;
+  wire [LIST_AW-1:0] lr_wr_addr;
+  wire [       62:0] lr_wr_data;
+  wire               lr_rd_req;
+  wire [LIST_AW-1:0] lr_rd_addr;
+  wire               lr_rd_gnt;
+  wire               lr_rd_valid;
+  wire [       62:0] lr_rd_data;
+  wire [     NG-1:0] st_run;
+  wire [     NG-1:0] st_pend;
+  wire [     NG-1:0] st_half;
+  wire [   NG*3-1:0] st_entry;
+  wire [  NG*48-1:0] st_oper_sec;
+  wire [  NG*30-1:0] st_oper_ns;
+  wire [  NG*30-1:0] st_oper_cycle;
+  wire [   NG*4-1:0] st_oper_len;
+  wire               gate_init_done;
 
   // counters
-  wire         ev_valid;
-  wire [  6:0] ev_filter;
-  wire [  5:0] ev_inc;
-  wire         cnt_req;
-  wire [  6:0] cnt_filter;
-  wire [  2:0] cnt_sel;
-  wire         cnt_gnt;
-  wire         cnt_valid;
-  wire [ 31:0] cnt_data;
-  wire         cnt_init_done;
+  wire               ev_valid;
+  wire [        6:0] ev_filter;
+  wire [        5:0] ev_inc;
+  wire               cnt_req;
+  wire [        6:0] cnt_filter;
+  wire [        2:0] cnt_sel;
+  wire               cnt_gnt;
+  wire               cnt_valid;
+  wire [       31:0] cnt_data;
+  wire               cnt_init_done;
 
-  reg          init_done_q;
+  reg                init_done_q;
 
   icn_qci_match #(
       .FILTERS(FILTERS)
@@ -223,6 +227,7 @@ module icn_qci #(
 
   icn_qci_pipe #(
       .FILTERS(FILTERS),
+      .GATES  (GATES),
       .METERS (METERS)
   ) u_pipe (
       .clk           (clk),
@@ -265,7 +270,9 @@ module icn_qci #(
       .gate_octx     (gate_octx)
   );
 
-  icn_qci_gate u_gate (
+  icn_qci_gate #(
+      .GATES(GATES)
+  ) u_gate (
       .clk           (clk),
       .rst_n         (rst_n),
       .init_done     (gate_init_done),
@@ -324,6 +331,7 @@ module icn_qci #(
 
   icn_qci_regs #(
       .FILTERS   (FILTERS),
+      .GATES     (GATES),
       .METERS    (METERS),
       .FRER_FUNCS(FRER_FUNCS)
   ) u_regs (

@@ -1,11 +1,13 @@
-// Stream gate engines. The 16 gates share one visiting pipeline: gate g enters V0 whenever the
+// Stream gate engines. The gates share one visiting pipeline: gate g enters V0 whenever the
 // visit counter equals g, so each gate is seen every 16 cycles and a visit (V0 to V7) ends before
 // the next one of the same gate starts. A visit compares the PTP time with the gate's cycle end,
 // entry end and base time, handles at most one event (a change check, a swap, a hold, a cycle
 // start or an entry start), reads the entry that starts from the list RAM and writes the gate's
 // state in V7. Event times are built from the previous event time, so a late visit never drifts.
 
-module icn_qci_gate (
+module icn_qci_gate #(
+    parameter GATES = 16
+) (
     input wire clk,
     input wire rst_n,
 
@@ -17,12 +19,12 @@ module icn_qci_gate (
     input wire        time_step,
 
     // admin settings
-    input wire [16*48-1:0] adm_sec,
-    input wire [16*30-1:0] adm_ns,
-    input wire [16*30-1:0] adm_cycle,
-    input wire [ 16*4-1:0] adm_len,
-    input wire [     15:0] adm_open,
-    input wire [ 16*4-1:0] adm_ipv,
+    input wire [GATES*48-1:0] adm_sec,
+    input wire [GATES*30-1:0] adm_ns,
+    input wire [GATES*30-1:0] adm_cycle,
+    input wire [ GATES*4-1:0] adm_len,
+    input wire [   GATES-1:0] adm_open,
+    input wire [ GATES*4-1:0] adm_ipv,
 
     // change check
     input  wire       chg_valid,
@@ -31,31 +33,31 @@ module icn_qci_gate (
     output wire       chg_accept,
 
     // list RAM access from the register block
-    input  wire        lr_wr_en,
-    input  wire [ 7:0] lr_wr_addr,
-    input  wire [62:0] lr_wr_data,
-    input  wire        lr_rd_req,
-    input  wire [ 7:0] lr_rd_addr,
-    output wire        lr_rd_gnt,
-    output wire        lr_rd_valid,
-    output wire [62:0] lr_rd_data,
+    input  wire                     lr_wr_en,
+    input  wire [$clog2(GATES)+3:0] lr_wr_addr,
+    input  wire [             62:0] lr_wr_data,
+    input  wire                     lr_rd_req,
+    input  wire [$clog2(GATES)+3:0] lr_rd_addr,
+    output wire                     lr_rd_gnt,
+    output wire                     lr_rd_valid,
+    output wire [             62:0] lr_rd_data,
 
     // gates as seen by frames
-    output wire [     15:0] gate_open,
-    output wire [ 16*4-1:0] gate_ipv,
-    output wire [     15:0] gate_oct_valid,
-    output wire [16*28-1:0] gate_oct,
-    output wire [     15:0] gate_new,
+    output wire [   GATES-1:0] gate_open,
+    output wire [ GATES*4-1:0] gate_ipv,
+    output wire [   GATES-1:0] gate_oct_valid,
+    output wire [GATES*28-1:0] gate_oct,
+    output wire [   GATES-1:0] gate_new,
 
     // status
-    output wire [     15:0] st_run,
-    output wire [     15:0] st_pend,
-    output wire [     15:0] st_half,
-    output wire [ 16*3-1:0] st_entry,
-    output wire [16*48-1:0] st_oper_sec,
-    output wire [16*30-1:0] st_oper_ns,
-    output wire [16*30-1:0] st_oper_cycle,
-    output wire [ 16*4-1:0] st_oper_len
+    output wire [   GATES-1:0] st_run,
+    output wire [   GATES-1:0] st_pend,
+    output wire [   GATES-1:0] st_half,
+    output wire [ GATES*3-1:0] st_entry,
+    output wire [GATES*48-1:0] st_oper_sec,
+    output wire [GATES*30-1:0] st_oper_ns,
+    output wire [GATES*30-1:0] st_oper_cycle,
+    output wire [ GATES*4-1:0] st_oper_len
 );
 
   // shared definitions, of which each module uses a few
@@ -63,7 +65,10 @@ module icn_qci_gate (
   `include "icn_qci_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NG = ICN_QCI_GATES;
+  localparam NG = GATES;
+  localparam GW = $clog2(NG);
+  localparam LIST_AW = GW + 4;
+  localparam [4:0] GATE_LIMIT = NG[4:0];
   localparam EW = ICN_QCI_GE_W;
   localparam OW = ICN_QCI_OCT_W;
   localparam [30:0] NS_1S = 31'd1_000_000_000;
@@ -101,16 +106,16 @@ module icn_qci_gate (
   endfunction
 
   // List RAM init walk
-  reg       gt_walk_q;
-  reg [7:0] gt_walk_addr_q;
+  reg               gt_walk_q;
+  reg [LIST_AW-1:0] gt_walk_addr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gt_walk_q      <= 1'b1;
-      gt_walk_addr_q <= 8'd0;
+      gt_walk_addr_q <= {LIST_AW{1'b0}};
     end else if (gt_walk_q) begin
-      gt_walk_addr_q <= gt_walk_addr_q + 8'd1;
-      if (gt_walk_addr_q == 8'hFF) gt_walk_q <= 1'b0;
+      gt_walk_addr_q <= gt_walk_addr_q + 1'b1;
+      if (&gt_walk_addr_q) gt_walk_q <= 1'b0;
     end
   end
 
@@ -192,26 +197,30 @@ module icn_qci_gate (
   localparam VR_W = 315;
 
   // V0: select the gate
+  // The counter keeps its 16 slots with fewer gates, so the visit rate and the 8-stage spacing
+  // of two visits of one gate stay the same. Slots without a gate pass through as empty visits.
   reg  [     3:0] vc_gate_q;
   wire [     3:0] v0_gate = vc_gate_q;
+  wire [  GW-1:0] v0_index = vc_gate_q[GW-1:0];
+  wire            v0_valid = {1'b0, vc_gate_q} < GATE_LIMIT;
   wire [VR_W-1:0] v0_rec = {
-    adm_len[4*v0_gate+:4],
-    adm_cycle[30*v0_gate+:30],
-    adm_ns[30*v0_gate+:30],
-    adm_sec[48*v0_gate+:48],
-    gs_oper_len_q[v0_gate],
-    gs_oper_cyc_q[v0_gate],
-    gs_ent_ns_q[v0_gate],
-    gs_ent_sec_q[v0_gate],
-    gs_cyc_ns_q[v0_gate],
-    gs_cyc_sec_q[v0_gate],
-    gs_idx_q[v0_gate],
-    gs_half_q[v0_gate],
-    gs_last_q[v0_gate],
-    gs_hold_q[v0_gate],
-    gs_run_q[v0_gate],
-    gs_pend_q[v0_gate],
-    gs_req_q[v0_gate],
+    adm_len[4*v0_index+:4],
+    adm_cycle[30*v0_index+:30],
+    adm_ns[30*v0_index+:30],
+    adm_sec[48*v0_index+:48],
+    gs_oper_len_q[v0_index],
+    gs_oper_cyc_q[v0_index],
+    gs_ent_ns_q[v0_index],
+    gs_ent_sec_q[v0_index],
+    gs_cyc_ns_q[v0_index],
+    gs_cyc_sec_q[v0_index],
+    gs_idx_q[v0_index],
+    gs_half_q[v0_index],
+    gs_last_q[v0_index],
+    gs_hold_q[v0_index],
+    gs_run_q[v0_index],
+    gs_pend_q[v0_index],
+    gs_req_q[v0_index],
     v0_gate
   };
 
@@ -227,7 +236,7 @@ module icn_qci_gate (
     end else begin
       vc_gate_q  <= vc_gate_q + 4'd1;
       // a time step kills every visit in flight
-      vr_valid_q <= time_step ? 4'd0 : {vr_valid_q[3:1], 1'b1};
+      vr_valid_q <= time_step ? 4'd0 : {vr_valid_q[3:1], v0_valid};
       vr_q[1]    <= v0_rec;
       for (r = 2; r <= 4; r = r + 1) vr_q[r] <= vr_q[r-1];
     end
@@ -380,18 +389,18 @@ module icn_qci_gate (
 
   // List RAM: the walk, then register writes; the engine reads ahead of the register block
   wire          lr_ram_wr_en = gt_walk_q || lr_wr_en;
-  wire [   7:0] lr_ram_wr_addr = gt_walk_q ? gt_walk_addr_q : lr_wr_addr;
-  wire [EW-1:0] lr_ram_wr_data = gt_walk_q ? {EW{1'b0}} : lr_wr_data;
-  wire [   7:0] v4_rd_addr = {v4_gate, v4_new_half, v4_new_idx};
-  wire          lr_ram_rd_en = v4_reads || lr_rd_req;
-  wire [   7:0] lr_ram_rd_addr = v4_reads ? v4_rd_addr : lr_rd_addr;
+  wire [LIST_AW-1:0] lr_ram_wr_addr = gt_walk_q ? gt_walk_addr_q : lr_wr_addr;
+  wire [     EW-1:0] lr_ram_wr_data = gt_walk_q ? {EW{1'b0}} : lr_wr_data;
+  wire [LIST_AW-1:0] v4_rd_addr = {v4_gate[GW-1:0], v4_new_half, v4_new_idx};
+  wire               lr_ram_rd_en = v4_reads || lr_rd_req;
+  wire [LIST_AW-1:0] lr_ram_rd_addr = v4_reads ? v4_rd_addr : lr_rd_addr;
   wire [EW-1:0] lr_ram_rd_data;
   reg           lr_rd_valid_q;
 
   icn_ram_1r1w #(
-      .DEPTH (256),
+      .DEPTH (NG * 16),
       .WIDTH (EW),
-      .ADDR_W(8)
+      .ADDR_W(LIST_AW)
   ) u_list_ram (
       .clk    (clk),
       .wr_en  (lr_ram_wr_en),
@@ -514,6 +523,10 @@ module icn_qci_gate (
   wire v7_starts = v7_do && ((v7_event == EV_SWAP) || (v7_event == EV_CYCLE) ||
       (v7_event == EV_ENTRY));
 
+  // the register block refuses a gate number at or above NG
+  wire [GW-1:0] v7_index = v7_gate[GW-1:0];
+  wire [GW-1:0] chg_index = chg_gate[GW-1:0];
+
   integer g;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -541,43 +554,43 @@ module icn_qci_gate (
       end
     end else begin
       gs_new_q <= {NG{1'b0}};
-      if (chg_valid) gs_req_q[chg_gate] <= 1'b1;
+      if (chg_valid) gs_req_q[chg_index] <= 1'b1;
 
       if (v7_do && (v7_event == EV_CHECK)) begin
-        gs_req_q[v7_gate]  <= 1'b0;
-        gs_pend_q[v7_gate] <= v7_accept;
+        gs_req_q[v7_index]  <= 1'b0;
+        gs_pend_q[v7_index] <= v7_accept;
       end
 
-      if (v7_do && (v7_event == EV_HOLD)) gs_hold_q[v7_gate] <= 1'b1;
+      if (v7_do && (v7_event == EV_HOLD)) gs_hold_q[v7_index] <= 1'b1;
 
       if (v7_starts) begin
-        gs_new_q[v7_gate]  <= 1'b1;
-        gs_idx_q[v7_gate]  <= v7_idx;
-        gs_last_q[v7_gate] <= v7_last;
-        gs_ent_sec_q[v7_gate] <= v7_ent_sec;
-        gs_ent_ns_q[v7_gate]  <= v7_ent_ns;
-        gs_open_q[v7_gate] <= v7_entry_q[ICN_QCI_GE_OPEN_BIT];
-        gs_ipv_q[v7_gate]  <= {v7_entry_q[ICN_QCI_GE_IPVV_BIT], v7_entry_q[ICN_QCI_GE_IPV_LSB+:3]};
-        gs_octv_q[v7_gate] <= v7_entry_q[ICN_QCI_GE_OCT_LSB+:OW] != {OW{1'b0}};
-        gs_oct_q[v7_gate]  <= v7_entry_q[ICN_QCI_GE_OCT_LSB+:OW];
+        gs_new_q[v7_index]  <= 1'b1;
+        gs_idx_q[v7_index]  <= v7_idx;
+        gs_last_q[v7_index] <= v7_last;
+        gs_ent_sec_q[v7_index] <= v7_ent_sec;
+        gs_ent_ns_q[v7_index]  <= v7_ent_ns;
+        gs_open_q[v7_index] <= v7_entry_q[ICN_QCI_GE_OPEN_BIT];
+        gs_ipv_q[v7_index]  <= {v7_entry_q[ICN_QCI_GE_IPVV_BIT], v7_entry_q[ICN_QCI_GE_IPV_LSB+:3]};
+        gs_octv_q[v7_index] <= v7_entry_q[ICN_QCI_GE_OCT_LSB+:OW] != {OW{1'b0}};
+        gs_oct_q[v7_index]  <= v7_entry_q[ICN_QCI_GE_OCT_LSB+:OW];
       end
 
       if (v7_do && (v7_event == EV_CYCLE)) begin
-        gs_cyc_sec_q[v7_gate] <= v7_ncyc_sec;
-        gs_cyc_ns_q[v7_gate]  <= v7_ncyc_ns;
+        gs_cyc_sec_q[v7_index] <= v7_ncyc_sec;
+        gs_cyc_ns_q[v7_index]  <= v7_ncyc_ns;
       end
 
       if (v7_do && (v7_event == EV_SWAP)) begin
-        gs_run_q[v7_gate]      <= 1'b1;
-        gs_pend_q[v7_gate]     <= 1'b0;
-        gs_hold_q[v7_gate]     <= 1'b0;
-        gs_half_q[v7_gate]     <= v7_half;
-        gs_cyc_sec_q[v7_gate]  <= v7_swap_cyc_sec;
-        gs_cyc_ns_q[v7_gate]   <= v7_swap_cyc_ns;
-        gs_oper_sec_q[v7_gate] <= v7_start_sec;
-        gs_oper_ns_q[v7_gate]  <= v7_start_ns;
-        gs_oper_cyc_q[v7_gate] <= v7_adm_cyc;
-        gs_oper_len_q[v7_gate] <= v7_adm_len;
+        gs_run_q[v7_index]      <= 1'b1;
+        gs_pend_q[v7_index]     <= 1'b0;
+        gs_hold_q[v7_index]     <= 1'b0;
+        gs_half_q[v7_index]     <= v7_half;
+        gs_cyc_sec_q[v7_index]  <= v7_swap_cyc_sec;
+        gs_cyc_ns_q[v7_index]   <= v7_swap_cyc_ns;
+        gs_oper_sec_q[v7_index] <= v7_start_sec;
+        gs_oper_ns_q[v7_index]  <= v7_start_ns;
+        gs_oper_cyc_q[v7_index] <= v7_adm_cyc;
+        gs_oper_len_q[v7_index] <= v7_adm_len;
       end
 
       // a time step stops every list; it wins over a write in the same cycle

@@ -7,6 +7,7 @@
 
 module icn_qci_pipe #(
     parameter FILTERS = 128,
+    parameter GATES   = 16,
     parameter METERS  = 64
 ) (
     input wire clk,
@@ -32,13 +33,13 @@ module icn_qci_pipe #(
     output wire [5*6-1:0] busy_meter,
 
     // gates as shown by the gate engine
-    input wire [     15:0] gate_open,
-    input wire [   16*4-1:0] gate_ipv,
-    input wire [     15:0] gate_oct_valid,
-    input wire [  16*28-1:0] gate_oct,
-    input wire [     15:0] gate_new,
-    input wire [     15:0] gate_inv_en,
-    input wire [     15:0] gate_oct_en,
+    input wire [   GATES-1:0] gate_open,
+    input wire [ GATES*4-1:0] gate_ipv,
+    input wire [   GATES-1:0] gate_oct_valid,
+    input wire [GATES*28-1:0] gate_oct,
+    input wire [   GATES-1:0] gate_new,
+    input wire [   GATES-1:0] gate_inv_en,
+    input wire [   GATES-1:0] gate_oct_en,
     input wire [15*24-1:0] cfg_pcp_map,
 
     // frame result
@@ -59,8 +60,8 @@ module icn_qci_pipe #(
 
     // latched states
     output wire [127:0] filter_blocked,
-    output wire [ 15:0] gate_inv,
-    output wire [ 15:0] gate_octx
+    output wire [GATES-1:0] gate_inv,
+    output wire [GATES-1:0] gate_octx
 );
 
   // shared definitions, of which each module uses a few
@@ -70,7 +71,8 @@ module icn_qci_pipe #(
   `include "icn_qci_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NG = ICN_QCI_GATES;
+  localparam NG = GATES;
+  localparam GW = $clog2(NG);
   localparam NF = FILTERS;
   localparam FW = (FILTERS > 1) ? $clog2(FILTERS) : 1;
   localparam MW = (METERS > 1) ? $clog2(METERS) : 1;
@@ -183,6 +185,8 @@ module icn_qci_pipe #(
   wire [  OPW-1:0] m2 = rec_q[2];
   wire [    6:0] m2_filter = m2[R_FILTER+:7];
   wire [    3:0] m2_gate = m2[R_CTRL+ICN_QCI_FC_GATE_LSB+:4];
+  // the register block refuses a gate number at or above NG
+  wire [   GW-1:0] m2_gate_index = m2_gate[GW-1:0];
 
   reg  [   NF-1:0] pp_blocked_q;
   reg  [   NG-1:0] pp_inv_q;
@@ -212,15 +216,16 @@ module icn_qci_pipe #(
       m3_oct_en_q    <= 1'b0;
     end else begin
       m3_blocked_q   <= pp_blocked_q[m2_filter[FW-1:0]];
-      m3_open_q      <= gate_open[m2_gate];
-      m3_ipv_q       <= gate_ipv[4*m2_gate+:4];
-      m3_oct_valid_q <= gate_oct_valid[m2_gate];
+      m3_open_q      <= gate_open[m2_gate_index];
+      m3_ipv_q       <= gate_ipv[4*m2_gate_index+:4];
+      m3_oct_valid_q <= gate_oct_valid[m2_gate_index];
       // an entry that starts in this cycle has a full allowance
-      m3_rem_q       <= gate_new[m2_gate] ? gate_oct[OW*m2_gate+:OW] : pp_rem_q[m2_gate];
-      m3_inv_q       <= pp_inv_q[m2_gate];
-      m3_octx_q      <= pp_octx_q[m2_gate];
-      m3_inv_en_q    <= gate_inv_en[m2_gate];
-      m3_oct_en_q    <= gate_oct_en[m2_gate];
+      m3_rem_q       <= gate_new[m2_gate_index] ? gate_oct[OW*m2_gate_index+:OW] :
+          pp_rem_q[m2_gate_index];
+      m3_inv_q       <= pp_inv_q[m2_gate_index];
+      m3_octx_q      <= pp_octx_q[m2_gate_index];
+      m3_inv_en_q    <= gate_inv_en[m2_gate_index];
+      m3_oct_en_q    <= gate_oct_en[m2_gate_index];
     end
   end
 
@@ -300,11 +305,11 @@ module icn_qci_pipe #(
       if (m3_frame && !m3_blocked_q && m3_oversize && m3_ben) pp_blocked_q[m3_filter[FW-1:0]] <= 1'b1;
       if (m3_fclear) pp_blocked_q[m3_index[FW-1:0]] <= 1'b0;
 
-      if (m3_frame && !m3_drop_sdu && m3_closed && m3_inv_en_q) pp_inv_q[m3_gate] <= 1'b1;
+      if (m3_frame && !m3_drop_sdu && m3_closed && m3_inv_en_q) pp_inv_q[m3_gate[GW-1:0]] <= 1'b1;
       if (m3_frame && !m3_drop_sdu && !m3_closed && m3_oct_fail && m3_oct_en_q)
-        pp_octx_q[m3_gate] <= 1'b1;
-      if (m3_gclear && m3_field[0]) pp_inv_q[m3_index[3:0]] <= 1'b0;
-      if (m3_gclear && m3_field[1]) pp_octx_q[m3_index[3:0]] <= 1'b0;
+        pp_octx_q[m3_gate[GW-1:0]] <= 1'b1;
+      if (m3_gclear && m3_field[0]) pp_inv_q[m3_index[GW-1:0]] <= 1'b0;
+      if (m3_gclear && m3_field[1]) pp_octx_q[m3_index[GW-1:0]] <= 1'b0;
 
       for (g = 0; g < NG; g = g + 1) begin
         if (gate_new[g]) pp_rem_q[g] <= gate_oct[OW*g+:OW];

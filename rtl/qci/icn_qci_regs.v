@@ -6,6 +6,7 @@
 
 module icn_qci_regs #(
     parameter FILTERS    = 128,
+    parameter GATES      = 16,
     parameter METERS     = 64,
     parameter FRER_FUNCS = 128
 ) (
@@ -52,43 +53,43 @@ module icn_qci_regs #(
     input  wire [31:0] cnt_data,
 
     // latched states
-    input wire [127:0] filter_blocked,
-    input wire [ 15:0] gate_inv,
-    input wire [ 15:0] gate_octx,
+    input wire [    127:0] filter_blocked,
+    input wire [GATES-1:0] gate_inv,
+    input wire [GATES-1:0] gate_octx,
 
     // gate settings
-    output wire [16*48-1:0] adm_sec,
-    output wire [16*30-1:0] adm_ns,
-    output wire [16*30-1:0] adm_cycle,
-    output wire [ 16*4-1:0] adm_len,
-    output wire [     15:0] adm_open,
-    output wire [ 16*4-1:0] adm_ipv,
-    output wire [     15:0] gate_inv_en,
-    output wire [     15:0] gate_oct_en,
+    output wire [GATES*48-1:0] adm_sec,
+    output wire [GATES*30-1:0] adm_ns,
+    output wire [GATES*30-1:0] adm_cycle,
+    output wire [ GATES*4-1:0] adm_len,
+    output wire [   GATES-1:0] adm_open,
+    output wire [ GATES*4-1:0] adm_ipv,
+    output wire [   GATES-1:0] gate_inv_en,
+    output wire [   GATES-1:0] gate_oct_en,
 
     // gate engine
-    output wire        chg_valid,
-    output wire [ 3:0] chg_gate,
-    input  wire        chg_done,
-    input  wire        chg_accept,
-    output wire        lr_wr_en,
-    output wire [ 7:0] lr_wr_addr,
-    output wire [62:0] lr_wr_data,
-    output wire        lr_rd_req,
-    output wire [ 7:0] lr_rd_addr,
-    input  wire        lr_rd_gnt,
-    input  wire        lr_rd_valid,
-    input  wire [62:0] lr_rd_data,
-    input  wire [     15:0] gate_open,
-    input  wire [ 16*4-1:0] gate_ipv,
-    input  wire [     15:0] st_run,
-    input  wire [     15:0] st_pend,
-    input  wire [     15:0] st_half,
-    input  wire [ 16*3-1:0] st_entry,
-    input  wire [16*48-1:0] st_oper_sec,
-    input  wire [16*30-1:0] st_oper_ns,
-    input  wire [16*30-1:0] st_oper_cycle,
-    input  wire [ 16*4-1:0] st_oper_len
+    output wire                     chg_valid,
+    output wire [              3:0] chg_gate,
+    input  wire                     chg_done,
+    input  wire                     chg_accept,
+    output wire                     lr_wr_en,
+    output wire [$clog2(GATES)+3:0] lr_wr_addr,
+    output wire [             62:0] lr_wr_data,
+    output wire                     lr_rd_req,
+    output wire [$clog2(GATES)+3:0] lr_rd_addr,
+    input  wire                     lr_rd_gnt,
+    input  wire                     lr_rd_valid,
+    input  wire [             62:0] lr_rd_data,
+    input  wire [        GATES-1:0] gate_open,
+    input  wire [      GATES*4-1:0] gate_ipv,
+    input  wire [        GATES-1:0] st_run,
+    input  wire [        GATES-1:0] st_pend,
+    input  wire [        GATES-1:0] st_half,
+    input  wire [      GATES*3-1:0] st_entry,
+    input  wire [     GATES*48-1:0] st_oper_sec,
+    input  wire [     GATES*30-1:0] st_oper_ns,
+    input  wire [     GATES*30-1:0] st_oper_cycle,
+    input  wire [      GATES*4-1:0] st_oper_len
 );
 
   // shared definitions, of which each module uses a few
@@ -96,8 +97,11 @@ module icn_qci_regs #(
   `include "icn_qci_map.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam NG = ICN_QCI_GATES;
+  localparam NG = GATES;
+  localparam GW = $clog2(NG);
+  localparam LIST_AW = GW + 4;
   localparam [7:0] FILTER_LIMIT = FILTERS[7:0];
+  localparam [4:0] GATE_LIMIT = NG[4:0];
   localparam [6:0] METER_LIMIT = METERS[6:0];
   localparam [7:0] HANDLE_LIMIT = FRER_FUNCS[7:0];
   localparam [29:0] IVL_MIN = ICN_QCI_IVL_MIN;
@@ -133,7 +137,7 @@ module icn_qci_regs #(
   reg  [   2:0] rg_sw_field_q;
   reg           rg_cnt_req_q;
   reg           rg_lr_req_q;
-  reg  [   7:0] rg_lr_addr_q;
+  reg  [LIST_AW-1:0] rg_lr_addr_q;
   reg           rg_lr_wr_q;
   reg  [  62:0] rg_lr_wdata_q;
   reg           rg_chg_q;
@@ -144,12 +148,14 @@ module icn_qci_regs #(
   reg  [   3:0] rg_adm_len_q   [0:NG-1];
   reg  [   9:0] rg_gate_ctrl_q [0:NG-1];
   reg  [  31:0] rg_errors_q    [0:NG-1];
-  reg  [ 255:0] rg_ivl_ok_q;
+  reg  [NG*16-1:0] rg_ivl_ok_q;
 
   // Decode of the access
   wire [   3:0] gsel = rg_gate_sel_q;
-  wire          rg_pend = st_pend[gsel];
-  wire          rg_admin_half = !st_half[gsel];
+  // the select refuses a gate at or above NG
+  wire [  GW-1:0] gidx = gsel[GW-1:0];
+  wire          rg_pend = st_pend[gidx];
+  wire          rg_admin_half = !st_half[gidx];
   wire [  11:0] a = {cfg_addr[11:2], 2'b00};
   wire          a_entry = (a[11:7] == 5'b0_0101) && (a[3:2] != 2'b11);
   wire          a_oper_entry = (a[11:7] == 5'b0_0110) && (a[3:2] != 2'b11);
@@ -186,26 +192,29 @@ module icn_qci_regs #(
 
   wire [31:0] rd_gate_status = {
     14'd0,
-    gate_octx[gsel],
-    gate_inv[gsel],
+    gate_octx[gidx],
+    gate_inv[gidx],
     5'd0,
-    st_entry[3*gsel+:3],
-    gate_ipv[4*gsel+:4],
+    st_entry[3*gidx+:3],
+    gate_ipv[4*gidx+:4],
     1'b0,
-    gate_open[gsel],
-    st_run[gsel],
-    st_pend[gsel]
+    gate_open[gidx],
+    st_run[gidx],
+    st_pend[gidx]
   };
-  wire [ 9:0] rg_gate_ctrl = rg_gate_ctrl_q[gsel];
+  wire [ 9:0] rg_gate_ctrl = rg_gate_ctrl_q[gidx];
 
-  // A write that names a filter, meter or stream handle beyond the table is refused
+  // A write that names a filter, gate, meter or stream handle beyond the table is refused
   reg         wr_index_bad;
   always @(*) begin
     case (a)
       ICN_QCI_REG_FILTER_SELECT: wr_index_bad = {1'b0, cfg_wdata[6:0]} >= FILTER_LIMIT;
+      ICN_QCI_REG_GATE_SELECT: wr_index_bad = {1'b0, cfg_wdata[3:0]} >= GATE_LIMIT;
       ICN_QCI_REG_METER_SELECT: wr_index_bad = {1'b0, cfg_wdata[5:0]} >= METER_LIMIT;
       ICN_QCI_REG_FILTER_KEY: wr_index_bad = {1'b0, cfg_wdata[14:8]} >= HANDLE_LIMIT;
-      ICN_QCI_REG_FILTER_CTRL: wr_index_bad = {1'b0, cfg_wdata[29:24]} >= METER_LIMIT;
+      ICN_QCI_REG_FILTER_CTRL:
+      wr_index_bad = ({1'b0, cfg_wdata[29:24]} >= METER_LIMIT) ||
+          ({1'b0, cfg_wdata[19:16]} >= GATE_LIMIT);
       default: wr_index_bad = 1'b0;
     endcase
   end
@@ -232,47 +241,47 @@ module icn_qci_regs #(
         simple_ro    = 1'b1;
       end
       ICN_QCI_REG_GATE_ERRORS: begin
-        simple_rdata = rg_errors_q[gsel];
+        simple_rdata = rg_errors_q[gidx];
         simple_ro    = 1'b1;
       end
       ICN_QCI_REG_ADMIN_SEC_HI: begin
-        simple_rdata  = {16'd0, rg_adm_sec_q[gsel][47:32]};
+        simple_rdata  = {16'd0, rg_adm_sec_q[gidx][47:32]};
         simple_locked = rg_pend;
       end
       ICN_QCI_REG_ADMIN_SEC_LO: begin
-        simple_rdata  = rg_adm_sec_q[gsel][31:0];
+        simple_rdata  = rg_adm_sec_q[gidx][31:0];
         simple_locked = rg_pend;
       end
       ICN_QCI_REG_ADMIN_NS: begin
-        simple_rdata  = {2'd0, rg_adm_ns_q[gsel]};
+        simple_rdata  = {2'd0, rg_adm_ns_q[gidx]};
         simple_locked = rg_pend;
       end
       ICN_QCI_REG_ADMIN_CYCLE: begin
-        simple_rdata  = {2'd0, rg_adm_cyc_q[gsel]};
+        simple_rdata  = {2'd0, rg_adm_cyc_q[gidx]};
         simple_locked = rg_pend;
       end
       ICN_QCI_REG_ADMIN_LEN: begin
-        simple_rdata  = {28'd0, rg_adm_len_q[gsel]};
+        simple_rdata  = {28'd0, rg_adm_len_q[gidx]};
         simple_locked = rg_pend;
       end
       ICN_QCI_REG_OPER_SEC_HI: begin
-        simple_rdata = {16'd0, st_oper_sec[48*gsel+32+:16]};
+        simple_rdata = {16'd0, st_oper_sec[48*gidx+32+:16]};
         simple_ro    = 1'b1;
       end
       ICN_QCI_REG_OPER_SEC_LO: begin
-        simple_rdata = st_oper_sec[48*gsel+:32];
+        simple_rdata = st_oper_sec[48*gidx+:32];
         simple_ro    = 1'b1;
       end
       ICN_QCI_REG_OPER_NS: begin
-        simple_rdata = {2'd0, st_oper_ns[30*gsel+:30]};
+        simple_rdata = {2'd0, st_oper_ns[30*gidx+:30]};
         simple_ro    = 1'b1;
       end
       ICN_QCI_REG_OPER_CYCLE: begin
-        simple_rdata = {2'd0, st_oper_cycle[30*gsel+:30]};
+        simple_rdata = {2'd0, st_oper_cycle[30*gidx+:30]};
         simple_ro    = 1'b1;
       end
       ICN_QCI_REG_OPER_LEN: begin
-        simple_rdata = {28'd0, st_oper_len[4*gsel+:4]};
+        simple_rdata = {28'd0, st_oper_len[4*gidx+:4]};
         simple_ro    = 1'b1;
       end
       default: simple_hit = 1'b0;
@@ -280,9 +289,9 @@ module icn_qci_regs #(
   end
 
   // Static checks of a ConfigChange on the selected gate
-  wire [ 3:0] chk_len = rg_adm_len_q[gsel];
-  wire [29:0] chk_cyc = rg_adm_cyc_q[gsel];
-  wire [ 7:0] chk_ok_flags = rg_ivl_ok_q[{gsel, rg_admin_half, 3'd0}+:8];
+  wire [ 3:0] chk_len = rg_adm_len_q[gidx];
+  wire [29:0] chk_cyc = rg_adm_cyc_q[gidx];
+  wire [ 7:0] chk_ok_flags = rg_ivl_ok_q[{gidx, rg_admin_half, 3'd0}+:8];
   reg         chk_ivl_ok;
   integer     e;
   always @(*) begin
@@ -292,7 +301,7 @@ module icn_qci_regs #(
     end
   end
   wire chk_pass = (chk_len != 4'd0) && (chk_len <= 4'd8) && (chk_cyc >= IVL_MIN) &&
-      (chk_cyc <= IVL_MAX) && (rg_adm_ns_q[gsel] <= NS_MAX) && chk_ivl_ok;
+      (chk_cyc <= IVL_MAX) && (rg_adm_ns_q[gidx] <= NS_MAX) && chk_ivl_ok;
 
   // List entry field merge
   wire [62:0] lr_merged;
@@ -329,11 +338,11 @@ module icn_qci_regs #(
       rg_sw_field_q    <= 3'd0;
       rg_cnt_req_q     <= 1'b0;
       rg_lr_req_q      <= 1'b0;
-      rg_lr_addr_q     <= 8'd0;
+      rg_lr_addr_q     <= {LIST_AW{1'b0}};
       rg_lr_wr_q       <= 1'b0;
       rg_lr_wdata_q    <= 63'd0;
       rg_chg_q         <= 1'b0;
-      rg_ivl_ok_q      <= 256'd0;
+      rg_ivl_ok_q      <= {(NG * 16) {1'b0}};
       for (g = 0; g < NG; g = g + 1) begin
         rg_adm_sec_q[g]   <= 48'd0;
         rg_adm_ns_q[g]    <= 30'd0;
@@ -411,7 +420,7 @@ module icn_qci_regs #(
                 rg_err_q <= 1'b1;
               end else begin
                 rg_lr_req_q  <= 1'b1;
-                rg_lr_addr_q <= {gsel, a_oper_entry ? !rg_admin_half : rg_admin_half, a_entry_idx};
+                rg_lr_addr_q <= {gidx, a_oper_entry ? !rg_admin_half : rg_admin_half, a_entry_idx};
                 rg_state_q   <= ST_LIST;
               end
             end else if (simple_hit) begin
@@ -426,12 +435,12 @@ module icn_qci_regs #(
                   ICN_QCI_REG_METER_SELECT: rg_meter_sel_q <= cfg_wdata[5:0];
                   ICN_QCI_REG_FILTER_KEY: rg_key_we_q <= 1'b1;
                   ICN_QCI_REG_FILTER_CTRL: rg_ctrl_we_q <= 1'b1;
-                  ICN_QCI_REG_GATE_CTRL: rg_gate_ctrl_q[gsel] <= {cfg_wdata[9:4], 3'd0, cfg_wdata[0]};
-                  ICN_QCI_REG_ADMIN_SEC_HI: rg_adm_sec_q[gsel][47:32] <= cfg_wdata[15:0];
-                  ICN_QCI_REG_ADMIN_SEC_LO: rg_adm_sec_q[gsel][31:0] <= cfg_wdata;
-                  ICN_QCI_REG_ADMIN_NS: rg_adm_ns_q[gsel] <= cfg_wdata[29:0];
-                  ICN_QCI_REG_ADMIN_CYCLE: rg_adm_cyc_q[gsel] <= cfg_wdata[29:0];
-                  ICN_QCI_REG_ADMIN_LEN: rg_adm_len_q[gsel] <= cfg_wdata[3:0];
+                  ICN_QCI_REG_GATE_CTRL: rg_gate_ctrl_q[gidx] <= {cfg_wdata[9:4], 3'd0, cfg_wdata[0]};
+                  ICN_QCI_REG_ADMIN_SEC_HI: rg_adm_sec_q[gidx][47:32] <= cfg_wdata[15:0];
+                  ICN_QCI_REG_ADMIN_SEC_LO: rg_adm_sec_q[gidx][31:0] <= cfg_wdata;
+                  ICN_QCI_REG_ADMIN_NS: rg_adm_ns_q[gidx] <= cfg_wdata[29:0];
+                  ICN_QCI_REG_ADMIN_CYCLE: rg_adm_cyc_q[gidx] <= cfg_wdata[29:0];
+                  ICN_QCI_REG_ADMIN_LEN: rg_adm_len_q[gidx] <= cfg_wdata[3:0];
                   default: ;
                 endcase
               end
@@ -485,7 +494,7 @@ module icn_qci_regs #(
             rg_chg_q   <= 1'b1;
             rg_state_q <= ST_CHANGE;
           end else begin
-            rg_errors_q[gsel] <= rg_errors_q[gsel] + 32'd1;
+            rg_errors_q[gidx] <= rg_errors_q[gidx] + 32'd1;
             rg_ack_q          <= 1'b1;
             rg_state_q        <= ST_IDLE;
           end
@@ -493,7 +502,7 @@ module icn_qci_regs #(
 
         ST_CHANGE: begin
           if (chg_done) begin
-            if (!chg_accept) rg_errors_q[gsel] <= rg_errors_q[gsel] + 32'd1;
+            if (!chg_accept) rg_errors_q[gidx] <= rg_errors_q[gidx] + 32'd1;
             rg_ack_q   <= 1'b1;
             rg_state_q <= ST_IDLE;
           end

@@ -13,6 +13,7 @@ module icn_switch #(
     parameter FDB_ENTRIES = 2048,
     parameter SID_ENTRIES = 128,
     parameter QCI_FILTERS = 128,
+    parameter QCI_GATES   = 16,
     parameter QCI_METERS  = 64,
     parameter FRER_FUNCS  = 128
 ) (
@@ -1463,6 +1464,7 @@ module icn_switch #(
   // Stream filtering and policing
   icn_qci #(
       .FILTERS   (QCI_FILTERS),
+      .GATES     (QCI_GATES),
       .METERS    (QCI_METERS),
       .FRER_FUNCS(FRER_FUNCS)
   ) u_qci (

@@ -5,7 +5,9 @@
 
 `timescale 1ns / 1ps
 
-module tb_meter;
+module tb_meter #(
+    parameter int QCI_GATES = 16
+);
 
   `include "qci_model.svh"
   `include "qci_bench.svh"

@@ -3,7 +3,7 @@
 // reference models in the order the design takes them, and checks every result against them.
 
 localparam int NF = 128;
-localparam int NG = 16;
+localparam int NG = QCI_GATES;
 localparam int NM = 64;
 localparam int LAG_CYCLES = 48;
 
@@ -104,7 +104,9 @@ wire [31:0] cfg_rdata;
 wire cfg_err;
 wire init_done;
 
-icn_qci dut (
+icn_qci #(
+    .GATES(NG)
+) dut (
     .clk          (clk),
     .rst_n        (rst_n),
     .init_done    (init_done),

@@ -4,7 +4,9 @@
 
 `timescale 1ns / 1ps
 
-module tb_qci;
+module tb_qci #(
+    parameter int QCI_GATES = 16
+);
 
   `include "qci_model.svh"
   `include "qci_bench.svh"
@@ -20,6 +22,17 @@ module tb_qci;
         cov_cut++;
     end
   end
+
+  // Gate g of the full-size tests. With fewer gates the numbers fold, which from 4 gates keeps the
+  // gates of one test apart. The admin-state tests keep clear of gate 0, which the filters of the
+  // match tests still use, and the octet test of gates 0 and 1, whose lists still run then.
+  function automatic int gt(input int g);
+    return g % NG;
+  endfunction
+
+  function automatic int gt_admin(input int g);
+    return (g < NG) ? g : 1 + (g - 1) % (NG - 1);
+  endfunction
 
   task automatic wait_until(input longint t);
     while (now_ns() < t) @(posedge clk);
@@ -65,7 +78,7 @@ module tb_qci;
       rd_check(A_FSTATUS, 0);
       for (int c = 0; c < 6; c++) rd_check(A_FCOUNT + 4 * c, 0);
     end
-    for (int g = 0; g < NG; g += 15) begin
+    for (int g = 0; g < NG; g += NG - 1) begin
       wr(A_GSEL, g);
       rd_check(A_GCTRL, 1);
       rd_check(A_GSTATUS, 4);
@@ -89,14 +102,27 @@ module tb_qci;
     // field masks
     wr(A_FSEL, 32'hFFFF_FFFF);
     rd_check(A_FSEL, 32'h7F);
-    wr(A_GSEL, 32'hFFFF_FFFF);
-    rd_check(A_GSEL, 32'hF);
+    wr(A_GSEL, 0);
+    wr(A_GSEL, 32'hFFFF_FFFF, NG < 16);
+    rd_check(A_GSEL, NG < 16 ? 0 : 32'hF);
+    if (NG < 16) begin
+      // a gate past the table is refused in the select and in a filter
+      wr(A_GSEL, NG, 1);
+      rd_check(A_GSEL, 0);
+      wr(A_GSEL, NG - 1);
+      rd_check(A_GSEL, NG - 1);
+      wr(A_FCTRL, NG << 16, 1);
+      rd_check(A_FCTRL, 0);
+      wr(A_FCTRL, (NG - 1) << 16);
+      rd_check(A_FCTRL, (NG - 1) << 16);
+      wr(A_FCTRL, 0);
+    end
     wr(A_MSEL, 32'hFFFF_FFFF);
     rd_check(A_MSEL, 32'h3F);
     wr(A_FKEY, 32'hFFFF_FFFF);
     rd_check(A_FKEY, 32'h000F_FF01);
-    wr(A_FCTRL, 32'hFFFF_FFFF);
-    rd_check(A_FCTRL, 32'hFF0F_07FF);
+    wr(A_FCTRL, 32'hFFFF_FFFF, NG < 16);
+    rd_check(A_FCTRL, NG < 16 ? 0 : 32'hFF0F_07FF);
     wr(A_GCTRL, 32'hFFFF_FFFF);
     rd_check(A_GCTRL, 32'h0000_03F1);
     wr(A_ABASE_HI, 32'hFFFF_FFFF);
@@ -179,20 +205,20 @@ module tb_qci;
     rd_check(A_FSTATUS, 0);
     expect_one(1, 51, 0, 100, RSN_OK);
     // gate closed by its admin state
-    set_filter(52, 1, 52, 0, 0, 1, 0, 3, 0, 0, 0);
-    set_gate_ctrl(3, 0, 0, 0, 0, 0);
+    set_filter(52, 1, 52, 0, 0, 1, 0, gt_admin(3), 0, 0, 0);
+    set_gate_ctrl(gt_admin(3), 0, 0, 0, 0, 0);
     expect_one(1, 52, 0, 64, RSN_GATE_CLOSED);
-    set_gate_ctrl(3, 1, 0, 0, 0, 0);
+    set_gate_ctrl(gt_admin(3), 1, 0, 0, 0, 0);
     expect_one(1, 52, 0, 64, RSN_OK);
     // meter that was never set up
-    set_filter(53, 1, 53, 0, 0, 1, 0, 3, 10, 1, 0);
+    set_filter(53, 1, 53, 0, 0, 1, 0, gt_admin(3), 10, 1, 0);
     expect_one(1, 53, 0, 64, RSN_METER_RED);
     // closed due to invalid rx, latched until cleared
-    set_filter(55, 1, 55, 0, 0, 1, 0, 4, 0, 0, 0);
-    set_gate_ctrl(4, 0, 0, 0, 1, 0);
+    set_filter(55, 1, 55, 0, 0, 1, 0, gt_admin(4), 0, 0, 0);
+    set_gate_ctrl(gt_admin(4), 0, 0, 0, 1, 0);
     expect_one(1, 55, 0, 64, RSN_GATE_CLOSED);
     rd_check(A_GSTATUS, 32'h0001_0000);
-    set_gate_ctrl(4, 1, 0, 0, 1, 0);
+    set_gate_ctrl(gt_admin(4), 1, 0, 0, 1, 0);
     expect_one(1, 55, 0, 64, RSN_GATE_CLOSED);
     wr(A_GCMD, 4);
     rd_check(A_GSTATUS, 32'h0001_0004);
@@ -200,11 +226,11 @@ module tb_qci;
     rd_check(A_GSTATUS, 32'h0000_0004);
     expect_one(1, 55, 0, 64, RSN_OK);
     // an oversize frame is dropped before the gate and does not latch it
-    set_filter(56, 1, 56, 0, 0, 1, 100, 4, 0, 0, 0);
-    set_gate_ctrl(4, 0, 0, 0, 1, 0);
+    set_filter(56, 1, 56, 0, 0, 1, 100, gt_admin(4), 0, 0, 0);
+    set_gate_ctrl(gt_admin(4), 0, 0, 0, 1, 0);
     expect_one(1, 56, 0, 200, RSN_MAX_SDU);
     rd_check(A_GSTATUS, 32'h0000_0000);
-    set_gate_ctrl(4, 1, 0, 0, 0, 0);
+    set_gate_ctrl(gt_admin(4), 1, 0, 0, 0, 0);
     for (int f = 50; f <= 56; f++) check_counters(f);
   endtask
 
@@ -213,21 +239,21 @@ module tb_qci;
     $display("internal priority values");
     $fflush();
     for (int p = 0; p < 15; p++) cfg_pcp_map[24*p+:24] = rand32();
-    set_filter(57, 1, 57, 0, 0, 1, 0, 5, 0, 0, 0);
-    set_gate_ctrl(5, 1, 1, 6, 0, 0);
+    set_filter(57, 1, 57, 0, 0, 1, 0, gt_admin(5), 0, 0, 0);
+    set_gate_ctrl(gt_admin(5), 1, 1, 6, 0, 0);
     for (int p = 0; p < 14; p++) begin
       expect_one(1, 57, 0, 64, RSN_OK, p);
       cls = cfg_pcp_map[24*p+18+:3];
       check(last_result.remap && last_result.cls == cls, $sformatf(
             "port %0d: IPV 6 gives class %0d, expected %0d", p, last_result.cls, cls));
     end
-    set_gate_ctrl(5, 1, 0, 6, 0, 0);
+    set_gate_ctrl(gt_admin(5), 1, 0, 6, 0, 0);
     expect_one(1, 57, 0, 64, RSN_OK, 3);
     check(!last_result.remap, "class changed without an IPV");
     // a dropped frame gets no IPV
-    set_gate_ctrl(5, 0, 1, 2, 0, 0);
+    set_gate_ctrl(gt_admin(5), 0, 1, 2, 0, 0);
     expect_one(1, 57, 0, 64, RSN_GATE_CLOSED, 3);
-    set_gate_ctrl(5, 1, 0, 0, 0, 0);
+    set_gate_ctrl(gt_admin(5), 1, 0, 0, 0, 0);
   endtask
 
   // A random list for gate g, starting base_lead ns from now
@@ -266,13 +292,15 @@ module tb_qci;
     bit [31:0] v;
     $display("gate schedules");
     $fflush();
-    for (int g = 8; g < 12; g++) begin
-      set_filter(60 + g - 8, 1, 60 + g - 8, 0, 0, 1, 0, g, 0, 0, 0);
+    for (int i = 0; i < 4; i++) begin
+      automatic int g = gt(8 + i);
+      set_filter(60 + i, 1, 60 + i, 0, 0, 1, 0, g, 0, 0, 0);
       random_list(g, rnd(5000, 30000), 1000);
       config_change(g, 1);
     end
     frames_for(150_000, 60, 4);
-    for (int g = 8; g < 12; g++) begin
+    for (int i = 0; i < 4; i++) begin
+      automatic int g = gt(8 + i);
       wr(A_GSEL, g);
       rd_val(A_GSTATUS, v);
       check(v[1:0] == 2'b10, $sformatf("gate %0d status %08x after its swap", g, v));
@@ -286,7 +314,8 @@ module tb_qci;
     end
     // changes while lists run: some cut a cycle, some hold after the last whole cycle
     for (int round = 0; round < 6; round++) begin
-      for (int g = 8; g < 12; g++) begin
+      for (int i = 0; i < 4; i++) begin
+        automatic int g = gt(8 + i);
         random_list(g, rnd(3000, 120_000), 1000);
         config_change(g, 1);
         wr(A_GSEL, g);
@@ -295,7 +324,8 @@ module tb_qci;
         wr(A_GCMD, 1, 1);
       end
       frames_for(130_000, 60, 4);
-      for (int g = 8; g < 12; g++) begin
+      for (int i = 0; i < 4; i++) begin
+        automatic int g = gt(8 + i);
         wr(A_GSEL, g);
         rd_val(A_GSTATUS, v);
         check(v[1:0] == 2'b10, $sformatf("gate %0d status %08x after its swap", g, v));
@@ -306,7 +336,8 @@ module tb_qci;
     end
     // the shortest intervals, and lists across a second boundary; the jump stops every list
     time_jump((now_ns() / NS_PER_S + 1) * NS_PER_S - 40_000);
-    for (int g = 8; g < 10; g++) begin
+    for (int i = 0; i < 2; i++) begin
+      automatic int g = gt(8 + i);
       random_list(g, rnd(20000, 30000), 100);
       config_change(g, 1);
     end
@@ -314,111 +345,117 @@ module tb_qci;
   endtask
 
   task automatic test_refusals();
+    int g_13;
     entry_t x;
     $display("refused changes");
     $fflush();
+    g_13 = gt(13);
     x = '{1, 0, 0, 5000, 0};
-    for (int e = 0; e < 8; e++) write_entry(13, e, x);
-    write_admin(13, now_ns() + 50_000, 20_000, 0);
-    config_change(13, 0);
-    write_admin(13, now_ns() + 50_000, 20_000, 9);
-    config_change(13, 0);
-    write_admin(13, now_ns() + 50_000, 99, 2);
-    config_change(13, 0);
-    write_admin(13, now_ns() + 50_000, 1_000_000_000, 2);
-    config_change(13, 0);
-    write_admin(13, now_ns() - 1000, 20_000, 2);
-    config_change(13, 0);
-    write_admin(13, now_ns() + 500, 20_000, 2);
-    config_change(13, 0);
+    for (int e = 0; e < 8; e++) write_entry(g_13, e, x);
+    write_admin(g_13, now_ns() + 50_000, 20_000, 0);
+    config_change(g_13, 0);
+    write_admin(g_13, now_ns() + 50_000, 20_000, 9);
+    config_change(g_13, 0);
+    write_admin(g_13, now_ns() + 50_000, 99, 2);
+    config_change(g_13, 0);
+    write_admin(g_13, now_ns() + 50_000, 1_000_000_000, 2);
+    config_change(g_13, 0);
+    write_admin(g_13, now_ns() - 1000, 20_000, 2);
+    config_change(g_13, 0);
+    write_admin(g_13, now_ns() + 500, 20_000, 2);
+    config_change(g_13, 0);
     // nanoseconds of 10^9 or more
-    write_admin(13, now_ns() + 50_000, 20_000, 2);
+    write_admin(g_13, now_ns() + 50_000, 20_000, 2);
     wr(A_ABASE_NS, 1_000_000_000);
-    config_change(13, 0);
+    config_change(g_13, 0);
     // an illegal interval inside the list, then beyond its length
     x.interval = 99;
-    write_entry(13, 2, x);
-    write_admin(13, now_ns() + 50_000, 20_000, 3);
-    config_change(13, 0);
-    write_admin(13, now_ns() + 50_000, 20_000, 2);
+    write_entry(g_13, 2, x);
+    write_admin(g_13, now_ns() + 50_000, 20_000, 3);
+    config_change(g_13, 0);
+    write_admin(g_13, now_ns() + 50_000, 20_000, 2);
     x.interval = 1_000_000_000;
-    write_entry(13, 3, x);
-    config_change(13, 1);
+    write_entry(g_13, 3, x);
+    config_change(g_13, 1);
     // while pending: admin registers, list and ConfigChange refuse, latch clears do not
-    wr(A_GSEL, 13);
+    wr(A_GSEL, g_13);
     wr(A_ABASE_NS, 0, 1);
     wr(A_ALEN, 1, 1);
     wr(A_AENTRY + 16, 0, 1);
     wr(A_GCMD, 1, 1);
     wr(A_GCMD, 6);
-    rd_check(A_GERR, m_gerr[13]);
-    wait_until(m_abase[13] + 30_000);
+    rd_check(A_GERR, m_gerr[g_13]);
+    wait_until(m_abase[g_13] + 30_000);
     // a base time 3 us ahead is accepted; the admin half now holds the old operational list
     x.interval = 5000;
-    for (int e = 0; e < 4; e++) write_entry(13, e, x);
-    write_admin(13, now_ns() + 3000, 20_000, 4);
-    config_change(13, 1);
-    wait_until(m_abase[13] + 30_000);
+    for (int e = 0; e < 4; e++) write_entry(g_13, e, x);
+    write_admin(g_13, now_ns() + 3000, 20_000, 4);
+    config_change(g_13, 1);
+    wait_until(m_abase[g_13] + 30_000);
   endtask
 
   task automatic test_time_step();
+    int g_14;
     bit [31:0] v;
     int len1;
     $display("time step");
     $fflush();
-    set_filter(66, 1, 66, 0, 0, 1, 0, 14, 0, 0, 0);
-    set_gate_ctrl(14, 1, 1, 5, 0, 0);
-    random_list(14, 10_000, 2000);
-    config_change(14, 1);
-    wait_until(m_abase[14] + 20_000);
-    len1 = m_alen[14];
-    random_list(14, 200_000, 2000);
-    config_change(14, 1);
+    g_14 = gt(14);
+    set_filter(66, 1, 66, 0, 0, 1, 0, g_14, 0, 0, 0);
+    set_gate_ctrl(g_14, 1, 1, 5, 0, 0);
+    random_list(g_14, 10_000, 2000);
+    config_change(g_14, 1);
+    wait_until(m_abase[g_14] + 20_000);
+    len1 = m_alen[g_14];
+    random_list(g_14, 200_000, 2000);
+    config_change(g_14, 1);
     frames_for(5000, 66, 1);
     time_jump(now_ns() - NS_PER_S);
     repeat (4) @(posedge clk);
-    wr(A_GSEL, 14);
+    wr(A_GSEL, g_14);
     rd_val(A_GSTATUS, v);
     check(v[1:0] == 2'b00 && v[2] == 1 && v[7:4] == 4'hD, $sformatf("status %08x after a time step", v));
     rd_check(A_OLEN, len1);
     frames_for(5000, 66, 1);
-    set_gate_ctrl(14, 0, 0, 0, 0, 0);
+    set_gate_ctrl(g_14, 0, 0, 0, 0, 0);
     expect_one(1, 66, 0, 64, RSN_GATE_CLOSED);
-    set_gate_ctrl(14, 1, 0, 0, 0, 0);
+    set_gate_ctrl(g_14, 1, 0, 0, 0, 0);
   endtask
 
   // Octet limits of entries, with and without the latch
   task automatic test_octets();
+    int g_12;
     entry_t x;
     int idx;
     longint start;
     bit [31:0] v;
     $display("octet limits");
     $fflush();
-    set_filter(70, 1, 70, 0, 0, 1, 0, 12, 0, 0, 0);
-    set_filter(71, 1, 71, 0, 0, 1, 0, 12, 0, 0, 0);
+    g_12 = gt_admin(12);
+    set_filter(70, 1, 70, 0, 0, 1, 0, g_12, 0, 0, 0);
+    set_filter(71, 1, 71, 0, 0, 1, 0, g_12, 0, 0, 0);
     x = '{1, 0, 0, 40_000, 3000};
-    write_entry(12, 0, x);
+    write_entry(g_12, 0, x);
     x = '{0, 0, 0, 10_000, 0};
-    write_entry(12, 1, x);
-    write_admin(12, now_ns() + 10_000, 50_000, 2);
-    config_change(12, 1);
+    write_entry(g_12, 1, x);
+    write_admin(g_12, now_ns() + 10_000, 50_000, 2);
+    config_change(g_12, 1);
     for (int pass = 0; pass < 3; pass++) begin
       // the middle of the open entry of the next cycle
-      do @(posedge clk); while (gm[12].view(now_ns()).open == 0 || gm[12].view(now_ns()).run_id < 0);
-      wait_until(gm[12].view(now_ns()).run_id + 5000);
-      if (pass == 2) set_gate_ctrl(12, 1, 0, 0, 0, 1);
+      do @(posedge clk); while (gm[g_12].view(now_ns()).open == 0 || gm[g_12].view(now_ns()).run_id < 0);
+      wait_until(gm[g_12].view(now_ns()).run_id + 5000);
+      if (pass == 2) set_gate_ctrl(g_12, 1, 0, 0, 0, 1);
       expect_one(1, 70, 0, 1500, RSN_OK);
       expect_one(1, 71, 0, 1400, RSN_OK);
       expect_one(1, 70, 0, 200, RSN_GATE_CLOSED);
       expect_one(1, 71, 0, 100, pass == 2 ? RSN_GATE_CLOSED : RSN_OK);
-      wait_until(gm[12].view(now_ns()).run_id + 45_000);
+      wait_until(gm[g_12].view(now_ns()).run_id + 45_000);
     end
-    wr(A_GSEL, 12);
+    wr(A_GSEL, g_12);
     rd_val(A_GSTATUS, v);
     check(v[17] == 1, "octets-exceeded latch not set");
-    do @(posedge clk); while (gm[12].view(now_ns()).open == 0);
-    wait_until(gm[12].view(now_ns()).run_id + 5000);
+    do @(posedge clk); while (gm[g_12].view(now_ns()).open == 0);
+    wait_until(gm[g_12].view(now_ns()).run_id + 5000);
     expect_one(1, 70, 0, 64, RSN_GATE_CLOSED);
     wr(A_GCMD, 4);
     rd_val(A_GSTATUS, v);
