@@ -57,22 +57,45 @@ the upper bits are always 0.
 
 The layout build sets its sizes in ``syn/layout_params``, which lint, elaboration and the layout
 flow all read. We picked them by where each table's RAM lands, because an array of up to 4,096
-bits becomes flops and a larger one becomes macros.
+bits becomes flops and a larger one becomes macros. Cells are what limits the layout, so a size
+that pushes a table under that limit and into flops is no gain even when it saves a macro.
 
 ======================  =========  ======  ==================================================
 Table                   Full size  Layout  Storage at the layout size
 ======================  =========  ======  ==================================================
+Buffer cells            1,536      512     4 banks of 2 macros, per-cell tables in 1 macro
+                                           each, reference counts in flops (2,048 bits)
+Descriptors             2,048      512     3 RAMs of 1 macro each, as at full size
+FDB entries             2,048      256     3 macros, as at full size
 Stream identification   128        16      flops, 16 entries of 69 bits
 Stream filters          128        32      32 keys in flops, counters in 3 register files
+Stream gates            16         8       lists in 1 register file, gate state in flops
 Flow meters             64         8       settings and buckets in flops (1,320 bits)
 FRER functions          128        64      3 tables in 9 register files, as at full size
 ======================  =========  ======  ==================================================
 
+The buffer has one bank of two macros per 128 cells, so 512 cells need 8 macros instead of 24,
+and the buffer still holds about 40 frames of 1,522 bytes for six ports. We stop at 512 cells
+and 512 descriptors because below that the cell links, the frame records and two of the
+descriptor RAMs drop under the flop limit. At 256 of each the estimate of the synthesis README
+grows by about 12,000 flop bits to save 8 more macros. At 512 cells the reference counts (16 to
+a row) already fit in 32 rows, which puts 2,048 bits into flops and frees one register file.
+
+The FDB's 80-bit entries take three macro columns at any depth up to 2,048, so its size costs
+no area from 64 entries up. We use 256, the smallest size the FDB takes, mainly so that the
+layout build runs with a bucket number narrower than the full size (6 bits instead of 9). It
+also cuts the reset walk to 256 cycles and a flush or aging pass to 64 buckets.
+
+Each stream gate keeps two lists of 8 entries of 63 bits, 1,008 bits a gate. At 8 gates the
+lists fill one register file. At 4 they would fall under the flop limit, adding 4,032 flop bits
+while the four gates' own state saves about 2,000, so 8 is the smallest sensible count. The
+gate engine visits one of 16 slots every cycle at any size, and a slot without a gate passes
+through as an empty visit, so every gate is still seen every 16 cycles.
+
 FRER functions stay at 64 because each of their three tables drops under the flop limit below
 64 entries, so 16 functions would cost about 7,700 flop bits and save no macro. The meter sweep
 keeps its 64 steps at every size, since the meter rates are given per 640 ns, and a step with
-no meter issues nothing. The stream gates, the buffer, the descriptors and the FDB keep their
-full size in the layout build.
+no meter issues nothing.
 
 Conventions
 -----------

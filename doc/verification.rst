@@ -267,6 +267,16 @@ Test                 What it checks
                      must be within two of the burst plus 1.5 Mb/s
 ===================  =============================================================================
 
+``make unit-NAME UNIT_SIZE=layout`` builds a unit testbench in a folder of its own with every
+table size of ``syn/layout_params`` that its top declares as a parameter. ``unit-fdb`` then runs
+with 256 FDB entries (64 buckets, with the hash of the interface specification, and a READ or
+any command with an index of 256 or more refused), ``unit-bqm`` with 512 cells and 512
+descriptors, and ``unit-qci`` and ``unit-meter`` with 8 stream gates (and, in a further run of
+``unit-qci``, with 4). The Qci bench folds the gate numbers of its full-size tests onto the
+gates it has and checks the refusal of a gate number past the table in ``GATE_SELECT`` and
+``FILTER_CTRL``. These runs passed on seed 1 together with the full-size runs, and they are not
+part of ``make test``.
+
 Requests on one nibble
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1484,6 +1494,11 @@ Forwarding, buffers and streams
 * A frame of a stream adds 4 to 7 cycles to the frame-end decision stage, and a frame that waits
   for its meter holds back Qci intake for the frames behind it. The frame-end pipeline therefore
   keeps its rate of one frame every 4 cycles only on average, not for every mix of streams.
+* Table sizes below the full size are tested only by the unit testbenches at the layout sizes.
+  No top-level test runs a build with smaller tables, and the reference model knows only the
+  full size. The Qci unit test at the layout size keeps 128 filters and 64 meters, and the bound
+  reference of the filter tree (``icn_qci_match_sva``) takes the full-size filter count, so it
+  does not fit a build with fewer filters.
 * Stream identification entries have no ingress-port mask, and yellow frames of a meter are not
   marked with DEI.
 * Timestamps are within one core cycle with a synchronizer model whose first stage resolves late

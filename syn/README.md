@@ -252,13 +252,16 @@ disagree. The file holds these values.
 | --- | --- | --- |
 | `NUM_SPUR` | 12 | 4 |
 | `NUM_TRUNK` | 2 | 1 |
+| `BUF_CELLS` | 1,536 | 512 |
+| `NUM_DESC` | 2,048 | 512 |
+| `FDB_ENTRIES` | 2,048 | 256 |
 | `SID_ENTRIES` | 128 | 16 |
 | `QCI_FILTERS` | 128 | 32 |
+| `QCI_GATES` | 16 | 8 |
 | `QCI_METERS` | 64 | 8 |
 | `FRER_FUNCS` | 128 | 64 |
 
-The packet buffer (1,536 cells), the descriptors, the FDB and the 16 stream gates keep their
-full size. The microarchitecture document (Table sizes) gives the reason for each value.
+The microarchitecture document (Table sizes) gives the reason for each value.
 
 Its die is 570 um square with a 5 um margin to the core. The macros set this size. The
 figures that follow were counted before the stream tables shrank, which removed the four
@@ -318,37 +321,39 @@ it, so it was stopped, and the table gives no cell counts.
 | Unit | Full size, flop bits | Full size, array bits | Layout, flop bits | Layout, array bits |
 | --- | --- | --- | --- | --- |
 | `g_path[*].g_on.u_sched` (15) | 75,312 | 0 | 30,006 | 0 |
-| `g_spur[*].g_on.u_port` (12) | 31,872 | 2,592 | 10,624 | 864 |
-| `u_qci` | 18,327 | 0 | 14,675 | 1,320 |
-| `u_bqm` | 10,018 | 4,054 | 10,018 | 4,054 |
+| `g_spur[*].g_on.u_port` (12) | 30,624 | 1,536 | 10,208 | 512 |
+| `u_qci` | 18,327 | 0 | 10,577 | 1,320 |
+| `u_bqm` | 10,018 | 4,054 | 8,872 | 6,102 |
 | `u_hdr` | 9,722 | 1,252 | 1,879 | 1,252 |
 | `g_path[*].g_on.u_reader` (15) | 5,115 | 7,980 | 2,046 | 3,192 |
-| `g_trunk[*].g_on.u_port` (2) | 5,014 | 880 | 2,507 | 440 |
+| `g_trunk[*].g_on.u_port` (2) | 4,870 | 704 | 2,435 | 352 |
 | `g_path[*].g_on.g_pre.u_pre_reader` (14) | 4,774 | 7,448 | 1,705 | 2,660 |
 | `g_path[*].g_on.u_writer` (15) | 4,215 | 5,940 | 1,686 | 2,376 |
 | `g_path[*].g_on.g_pre.u_pre_writer` (14) | 3,934 | 5,544 | 1,405 | 1,980 |
+| `u_reassembly` | 3,353 | 0 | 1,220 | 0 |
 | `u_frer` | 2,094 | 0 | 2,030 | 0 |
-| `u_reassembly` | 1,943 | 0 | 710 | 0 |
-| `u_fwd` | 1,741 | 32 | 1,741 | 32 |
+| `u_fwd` | 1,741 | 32 | 1,723 | 32 |
 | `u_ts` | 1,525 | 4,764 | 1,525 | 4,764 |
 | `u_regs` | 1,256 | 0 | 1,256 | 0 |
-| `u_mib` | 1,043 | 104 | 1,043 | 104 |
+| `u_mib` | 1,043 | 108 | 1,043 | 108 |
 | `u_time` | 1,036 | 0 | 1,036 | 0 |
 | `u_fe` | 603 | 2,696 | 603 | 2,696 |
 | `u_host` | 433 | 0 | 433 | 0 |
 | `u_sched_regs` | 148 | 0 | 148 | 0 |
 | `u_tick` | 20 | 0 | 20 | 0 |
 | `u_core_rst` | 2 | 0 | 2 | 0 |
-| total | 180,147 | 43,286 | 87,098 | 25,734 |
+| total | 180,165 | 42,058 | 81,858 | 27,346 |
 
 Instance counts in parentheses are those of the full size. The layout build has six
 schedulers, writers and readers, five preemptable writers and readers, four spur ports and one
 trunk port.
 
-The layout build still holds about 113 thousand flop and array bits. At one to three
-cells a bit that is far past the 60,000 cells that can be routed here, and the tables of
-this change are no longer what dominates. The six schedulers alone hold 30,006 flop bits, and
-after them come `u_qci` (14,675, most of it the 16 stream gates), the four spur ports with
-their merge sublayers (10,624), and the buffer and queue manager (10,018). The
-`synth-units` table above puts one scheduler at 35,332 cells, which makes the six about
-210,000 cells on their own.
+The layout build holds about 109 thousand flop and array bits, down from 112 thousand (87,120
+flop bits and 25,298 array bits) before the buffer, descriptors, FDB and stream gates took
+their layout sizes. By the same elaboration the macros drop from 40 `fakeram7_2048x39` and 29
+`fakeregfile_128x64` to 24 and 27, mostly the 16 macros of the eight buffer banks that are
+gone. The array bits grow by 2,048 because the reference counts of 512 cells fit in flops. At one to three cells a bit this is still far past the 60,000 cells that
+can be routed here. The six schedulers alone hold 30,006 flop bits, and after them come
+`u_qci` (10,577), the four spur ports with their merge sublayers (10,208), and the buffer and
+queue manager (8,872). The `synth-units` table above puts one scheduler at 35,332 cells, which
+makes the six about 210,000 cells on their own.
