@@ -1496,9 +1496,9 @@ Forwarding, buffers and streams
   keeps its rate of one frame every 4 cycles only on average, not for every mix of streams.
 * Table sizes below the full size are tested only by the unit testbenches at the layout sizes.
   No top-level test runs a build with smaller tables, and the reference model knows only the
-  full size. The Qci unit test at the layout size keeps 128 filters and 64 meters, and the bound
-  reference of the filter tree (``icn_qci_match_sva``) takes the full-size filter count, so it
-  does not fit a build with fewer filters.
+  full size. The Qci unit test at the layout size keeps 128 filters and 64 meters, so the smaller
+  filter and meter tables with their bound checkers have only been elaborated (Verilator, with
+  32 filters, 8 gates and 8 meters), not simulated.
 * Stream identification entries have no ingress-port mask, and yellow frames of a meter are not
   marked with DEI.
 * Timestamps are within one core cycle with a synchronizer model whose first stage resolves late

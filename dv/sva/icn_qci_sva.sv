@@ -249,7 +249,7 @@ module icn_qci_match_sva #(
 endmodule
 
 bind icn_qci_match icn_qci_match_sva #(
-    .NF(ICN_QCI_FILTERS),
+    .NF(NF),
     .CW(ICN_QCI_FC_W)
 ) u_match_sva (
     .clk      (clk),
