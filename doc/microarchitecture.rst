@@ -88,9 +88,7 @@ also cuts the reset walk to 256 cycles and a flush or aging pass to 64 buckets.
 
 Each stream gate keeps two lists of 8 entries of 63 bits, 1,008 bits a gate. At 8 gates the
 lists fill one register file. At 4 they would fall under the flop limit, adding 4,032 flop bits
-while the four gates' own state saves about 2,000, so 8 is the smallest sensible count. The
-gate engine visits one of 16 slots every cycle at any size, and a slot without a gate passes
-through as an empty visit, so every gate is still seen every 16 cycles.
+while the four gates' own state saves about 2,000, so 8 is the smallest sensible count.
 
 FRER functions stay at 64 because each of their three tables drops under the flop limit below
 64 entries, so 16 functions would cost about 7,700 flop bits and save no macro. The meter sweep
@@ -579,12 +577,13 @@ frame-end step use the same handle.
 Stream filtering and policing
 -----------------------------
 
-``icn_qci`` holds the 128 stream filters, 16 stream gates and 64 flow meters of region 11 and
-runs as the step of the frame-end pipeline between the header checks and admission. The filter
-keys and controls are flops, because every frame compares all 128 keys at once. The meter
-settings and buckets, the gate lists and the filter counters are RAMs. Only the Qci pipeline
-reads and writes meter buckets, filter and gate latches and octet allowances, so frames, meter
-refreshes, register accesses and the reset walk are all operations of one pipeline, as in FRER.
+``icn_qci`` holds the stream filters, stream gates and flow meters of region 11 (128, 16 and 64
+at full size) and runs as the step of the frame-end pipeline between the header checks and
+admission. The filter keys and controls are flops, because every frame compares all keys at
+once. The meter settings and buckets, the gate lists and the filter counters are RAMs. Only the
+Qci pipeline reads and writes meter buckets, filter and gate latches and octet allowances, so
+frames, meter refreshes, register accesses and the reset walk are all operations of one
+pipeline, as in FRER.
 
 =============================  ===============================================================
 Module                         Job
@@ -593,7 +592,7 @@ Module                         Job
 ``icn_qci_issue``              slot counter, frame intake, entry of every operation
 ``icn_qci_pipe``               meter RAMs, filter and gate checks, latches, result
 ``icn_qci_meter``              token arithmetic of refreshes and frames
-``icn_qci_gate``               the 16 gate engines, time-shared, and the gate list RAM
+``icn_qci_gate``               the gate engines, time-shared, and the gate list RAM
 ``icn_qci_counters``           filter counter RAM
 ``icn_qci_regs``               region 11 decode, admin gate registers, change checks
 =============================  ===============================================================
@@ -703,12 +702,14 @@ One engine visits the gates in turn, gate ``g`` in the cycles where a 4-bit coun
 #. V6 adds the entry's interval to its start time, and for a swap the cycle time to the base time.
 #. V7 wraps both into the next second and writes the gate's state.
 
-A gate is visited every 16 cycles and a visit takes 8, so visits of one gate never overlap. Each
-visit handles one event, and an event time is computed from the previous event time, never from
-the time of the visit, so a late visit causes no drift. A swap also starts entry 0, and a cycle
-start that coincides with an entry end handles both. An event is handled at most 23 cycles
-after the time bus reaches it, or 39 when a change check takes the gate's visit, which is
-inside the 48 cycles of the specification. The list RAM (256 words of 63 bits, by gate, half and
+A gate is visited every 16 cycles and a visit takes 8, so visits of one gate never overlap. With
+fewer than 16 gates the counter still runs through 16 slots, and a slot without a gate carries
+an empty visit, so the timing is the same at every size. Each visit handles one event, and an
+event time is computed from the previous event time, never from the time of the visit, so a late
+visit causes no drift. A swap also starts entry 0, and a cycle start that coincides with an
+entry end handles both. An event is handled at most 23 cycles after the time bus reaches it, or
+39 when a change check takes the gate's visit, which is inside the 48 cycles of the
+specification. The list RAM (16 words of 63 bits per gate, 256 at full size, by gate, half and
 entry) is cleared by the reset walk and then written only by the register block, and the engine
 reads it in V4. A register read of an entry uses the read port in a cycle when V4 does not.
 
