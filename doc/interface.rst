@@ -19,24 +19,31 @@ Parameter        Full size  Layout configuration  Meaning
 ===============  =========  ====================  ====================================
 ``NUM_SPUR``     12         4                     spur ports present, from port 0
 ``NUM_TRUNK``    2          1                     trunk ports present, from port 12
-``BUF_CELLS``    1,536      1,536                 128-byte buffer cells
-``NUM_DESC``     2,048      2,048                 queue descriptors
-``FDB_ENTRIES``  2,048      2,048                 FDB entries, 4 ways per bucket
+``BUF_CELLS``    1,536      512                   128-byte buffer cells
+``NUM_DESC``     2,048      512                   queue descriptors
+``FDB_ENTRIES``  2,048      256                   FDB entries, 4 ways per bucket
 ``SID_ENTRIES``  128        16                    stream identification entries
 ``QCI_FILTERS``  128        32                    stream filters
+``QCI_GATES``    16         8                     stream gates
 ``QCI_METERS``   64         8                     flow meters
 ``FRER_FUNCS``   128        64                    FRER functions, and stream handles
 ===============  =========  ====================  ====================================
 
-The table sizes are powers of two. Elsewhere this document gives the full size. In a
-configuration with a smaller table, an access that names an entry at or above the table's size,
-by its address or by an index field written to a register, completes with ``pslverr`` and
+``BUF_CELLS`` is a multiple of 128 from 256 to 2,048. ``NUM_DESC`` and ``FDB_ENTRIES`` are
+powers of two from 256 to 2,048, ``QCI_GATES`` is a power of two from 2 to 16, and the other
+sizes are powers of two. Elsewhere this document gives the full size.
+
+In a configuration with a smaller table, an access that names an entry at or above the table's
+size, by its address or by an index field written to a register, completes with ``pslverr`` and
 changes nothing. The index fields keep their full-size width. A stream handle names a FRER
 function, so a handle at or above ``FRER_FUNCS`` is refused in ``STREAM_CTRL`` and
-``FILTER_KEY`` alike. For example, with 16 stream identification entries, a read of
-0xA100 (entry 16) and a write of 40 to ``METER_SELECT`` with 8 meters both answer
-``pslverr``. The 16 stream gates, the meter refresh every 640 ns and every other timing rule are
-the same at every size.
+``FILTER_KEY`` alike, and a gate at or above ``QCI_GATES`` is refused in ``GATE_SELECT`` and in
+the gate field of ``FILTER_CTRL``. ``FDB_CMD`` refuses an entry index at or above
+``FDB_ENTRIES`` whatever its operation. For example, with 16 stream identification entries, a
+read of 0xA100 (entry 16) and a write of 40 to ``METER_SELECT`` with 8 meters both answer
+``pslverr``. The meter refresh every 640 ns, the 48-cycle bound of a gate change and every other
+timing rule are the same at every size. The buffer size shows in ``FREE_CELLS`` and the
+descriptor count in ``FREE_DESC`` (Buffer and queues).
 
 Port numbers never change with the configuration: spurs are 0 to 11, trunks 12 and 13, the host
 port 14. A port that is not present has no logic, is never a VLAN member in effect, and reads as
@@ -171,9 +178,11 @@ learned.
 Learning happens after the frame has ended, so a damaged frame never changes the FDB. The SA is
 learned even when the frame is later refused by admission.
 
-The FDB has 512 buckets of 4 ways. The bucket of a key is the XOR of the seven 9-bit slices of
-the 63-bit value ``{3'b000, VID[11:0], MAC[47:0]}``, slice 0 being bits 8:0. A learn does the
-first of these that applies:
+The FDB has ``FDB_ENTRIES / 4`` buckets of 4 ways, 512 at full size. With ``b`` bucket bits,
+the bucket of a key is the XOR of the ``b``-bit slices of the value ``{VID[11:0], MAC[47:0]}``,
+slice 0 being bits ``b - 1:0`` and the last slice filled up with zeros. At full size that is the
+XOR of the seven 9-bit slices of ``{3'b000, VID[11:0], MAC[47:0]}``, and with 256 entries (64
+buckets) the XOR of ten 6-bit slices. A learn does the first of these that applies:
 
 #. An entry with the same MAC and VID exists. A static entry is left alone. A dynamic entry
    takes the new port and its age is set to 3.
@@ -1438,8 +1447,8 @@ Offset  Name               Type  Reset     Fields
 ``FREE_CELLS`` counts every cell that can still be handed out. The free list keeps one cell as
 its tail, which is never counted, and every present ingress writer holds one spare cell, which
 counts as in use. Each line port has two writers (express and preemptable) and the host port
-one, so an idle full-size switch reads 1,506 and the layout configuration 1,524. ``FREE_DESC`` reads 2,048
-when idle.
+one, so an idle switch reads ``BUF_CELLS`` less one less its writers, 1,506 at full size and 500
+in the layout configuration. ``FREE_DESC`` reads ``NUM_DESC`` when idle.
 
 When descriptors run short, the copies of one frame take them lowest port first, and each
 copy that takes one lowers the count for the next.

@@ -57,22 +57,43 @@ the upper bits are always 0.
 
 The layout build sets its sizes in ``syn/layout_params``, which lint, elaboration and the layout
 flow all read. We picked them by where each table's RAM lands, because an array of up to 4,096
-bits becomes flops and a larger one becomes macros.
+bits becomes flops and a larger one becomes macros. Cells are what limits the layout, so a size
+that pushes a table under that limit and into flops is no gain even when it saves a macro.
 
 ======================  =========  ======  ==================================================
 Table                   Full size  Layout  Storage at the layout size
 ======================  =========  ======  ==================================================
+Buffer cells            1,536      512     4 banks of 2 macros, per-cell tables in 1 macro
+                                           each, reference counts in flops (2,048 bits)
+Descriptors             2,048      512     3 RAMs of 1 macro each, as at full size
+FDB entries             2,048      256     3 macros, as at full size
 Stream identification   128        16      flops, 16 entries of 69 bits
 Stream filters          128        32      32 keys in flops, counters in 3 register files
+Stream gates            16         8       lists in 1 register file, gate state in flops
 Flow meters             64         8       settings and buckets in flops (1,320 bits)
 FRER functions          128        64      3 tables in 9 register files, as at full size
 ======================  =========  ======  ==================================================
 
+The buffer has one bank of two macros per 128 cells, so 512 cells need 8 macros instead of 24,
+and the buffer still holds about 40 frames of 1,522 bytes for six ports. We stop at 512 cells
+and 512 descriptors because below that the cell links, the frame records and two of the
+descriptor RAMs drop under the flop limit. At 256 of each the estimate of the synthesis README
+grows by about 12,000 flop bits to save 8 more macros. At 512 cells the reference counts (16 to
+a row) already fit in 32 rows, which puts 2,048 bits into flops and frees one register file.
+
+The FDB's 80-bit entries take three macro columns at any depth up to 2,048, so its size costs
+no area from 64 entries up. We use 256, the smallest size the FDB takes, mainly so that the
+layout build runs with a bucket number narrower than the full size (6 bits instead of 9). It
+also cuts the reset walk to 256 cycles and a flush or aging pass to 64 buckets.
+
+Each stream gate keeps two lists of 8 entries of 63 bits, 1,008 bits a gate. At 8 gates the
+lists fill one register file. At 4 they would fall under the flop limit, adding 4,032 flop bits
+while the four gates' own state saves about 2,000, so 8 is the smallest sensible count.
+
 FRER functions stay at 64 because each of their three tables drops under the flop limit below
 64 entries, so 16 functions would cost about 7,700 flop bits and save no macro. The meter sweep
 keeps its 64 steps at every size, since the meter rates are given per 640 ns, and a step with
-no meter issues nothing. The stream gates, the buffer, the descriptors and the FDB keep their
-full size in the layout build.
+no meter issues nothing.
 
 Conventions
 -----------
@@ -137,12 +158,14 @@ reset, the MAC takes and discards every byte, so a reader can always finish its 
 Buffer and cells
 ----------------
 
-The buffer is 1,536 cells of 128 bytes, each cell 16 words of 64 bits. A buffer address is
+The buffer is ``BUF_CELLS`` cells of 128 bytes (1,536 at full size), each cell 16 words of 64
+bits. A buffer address is
 ``{cell[10:0], word[3:0]}``. Byte ``n`` of a frame sits in byte lane ``n mod 8`` of its word,
 lane 0 in bits ``[7:0]``. A frame fills its cells in order, and the cells are chained through
 the cell-link RAM.
 
-Cell ``c`` lives in bank ``c / 128``, so a buffer address's bits 14:11 select the bank.
+Cell ``c`` lives in bank ``c / 128``, so a buffer address's bits 14:11 select the bank, and
+there are ``BUF_CELLS / 128`` banks.
 ``icn_bqm`` serves one buffer access per cycle to three groups: the header pipeline, the fast
 group and the slow group. The fast group holds the writers and readers of the trunks, both
 express and preemptable, and of the host port (ten clients). The slow group holds those of the
@@ -258,9 +281,10 @@ Forwarding
 ----------
 
 ``icn_fwd`` holds the VLAN table (4,096 entries of member mask, untagged mask and learn enable)
-and the FDB (2,048 entries as 512 buckets of 4 ways in one RAM, hashed on MAC and VID). VLAN
-reads on ``vlan_rd_*`` answer after a fixed 2 cycles with ``vlan_rd_rvalid``. FDB lookups on
-``fdb_lu_*`` and learns on ``learn_*`` are served by one pipelined engine, in order. An
+and the FDB (``FDB_ENTRIES`` entries in one RAM, at full size 2,048 as 512 buckets of 4 ways,
+hashed on MAC and VID). VLAN reads on ``vlan_rd_*`` answer after a fixed 2 cycles with
+``vlan_rd_rvalid``. FDB lookups on ``fdb_lu_*`` and learns on ``learn_*`` are served by one
+pipelined engine, in order. An
 operation on a bucket that has a write in flight waits for it, so two learns of one new address
 make one entry. Software commands from the FDB region are operations of the same engine. Aging
 walks the buckets in the background at a rate set by the age time.
@@ -302,9 +326,9 @@ are 8 deep, because a frame now spends about 14 cycles between its header and it
 Queues, admission and release
 -----------------------------
 
-``icn_bqm`` keeps 2,048 descriptors and 120 queues (port times 8 plus class), each with head,
-tail, frame count and cell count. One queue-manager pipeline performs every enqueue, dequeue,
-release and flush, one operation per cycle.
+``icn_bqm`` keeps ``NUM_DESC`` descriptors (2,048 at full size) and 120 queues (port times 8
+plus class), each with head, tail, frame count and cell count. One queue-manager pipeline
+performs every enqueue, dequeue, release and flush, one operation per cycle.
 
 Frame info is split by owner. The header result sits in two macros written by the header
 pipeline, the length in a third written at enqueue, and the tail and cell count in a small RAM
@@ -568,12 +592,13 @@ frame-end step use the same handle.
 Stream filtering and policing
 -----------------------------
 
-``icn_qci`` holds the 128 stream filters, 16 stream gates and 64 flow meters of region 11 and
-runs as the step of the frame-end pipeline between the header checks and admission. The filter
-keys and controls are flops, because every frame compares all 128 keys at once. The meter
-settings and buckets, the gate lists and the filter counters are RAMs. Only the Qci pipeline
-reads and writes meter buckets, filter and gate latches and octet allowances, so frames, meter
-refreshes, register accesses and the reset walk are all operations of one pipeline, as in FRER.
+``icn_qci`` holds the stream filters, stream gates and flow meters of region 11 (128, 16 and 64
+at full size) and runs as the step of the frame-end pipeline between the header checks and
+admission. The filter keys and controls are flops, because every frame compares all keys at
+once. The meter settings and buckets, the gate lists and the filter counters are RAMs. Only the
+Qci pipeline reads and writes meter buckets, filter and gate latches and octet allowances, so
+frames, meter refreshes, register accesses and the reset walk are all operations of one
+pipeline, as in FRER.
 
 =============================  ===============================================================
 Module                         Job
@@ -582,7 +607,7 @@ Module                         Job
 ``icn_qci_issue``              slot counter, frame intake, entry of every operation
 ``icn_qci_pipe``               meter RAMs, filter and gate checks, latches, result
 ``icn_qci_meter``              token arithmetic of refreshes and frames
-``icn_qci_gate``               the 16 gate engines, time-shared, and the gate list RAM
+``icn_qci_gate``               the gate engines, time-shared, and the gate list RAM
 ``icn_qci_counters``           filter counter RAM
 ``icn_qci_regs``               region 11 decode, admin gate registers, change checks
 =============================  ===============================================================
@@ -692,12 +717,14 @@ One engine visits the gates in turn, gate ``g`` in the cycles where a 4-bit coun
 #. V6 adds the entry's interval to its start time, and for a swap the cycle time to the base time.
 #. V7 wraps both into the next second and writes the gate's state.
 
-A gate is visited every 16 cycles and a visit takes 8, so visits of one gate never overlap. Each
-visit handles one event, and an event time is computed from the previous event time, never from
-the time of the visit, so a late visit causes no drift. A swap also starts entry 0, and a cycle
-start that coincides with an entry end handles both. An event is handled at most 23 cycles
-after the time bus reaches it, or 39 when a change check takes the gate's visit, which is
-inside the 48 cycles of the specification. The list RAM (256 words of 63 bits, by gate, half and
+A gate is visited every 16 cycles and a visit takes 8, so visits of one gate never overlap. With
+fewer than 16 gates the counter still runs through 16 slots, and a slot without a gate carries
+an empty visit, so the timing is the same at every size. Each visit handles one event, and an
+event time is computed from the previous event time, never from the time of the visit, so a late
+visit causes no drift. A swap also starts entry 0, and a cycle start that coincides with an
+entry end handles both. An event is handled at most 23 cycles after the time bus reaches it, or
+39 when a change check takes the gate's visit, which is inside the 48 cycles of the
+specification. The list RAM (16 words of 63 bits per gate, 256 at full size, by gate, half and
 entry) is cleared by the reset walk and then written only by the register block, and the engine
 reads it in V4. A register read of an entry uses the read port in a cycle when V4 does not.
 
