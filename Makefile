@@ -11,7 +11,7 @@ SBY       ?= sby
 RTL_F     := rtl/icn_switch.f
 MODELS_F  := rtl/sim_models.f
 UNITS     := $(notdir $(wildcard dv/unit/*))
-TOP_TESTS := $(shell sed -e 's/#.*//' dv/tests/top_tests.txt 2>/dev/null)
+TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/top_tests.txt 2>/dev/null | awk 'NF { print $$1 }')
 
 # Generated C++ at -O1 and its start-up code at -O0. The Verilator runtime is built at -O3,
 # because its assertion-control query, called for every assertion on every clock, only unrolls
@@ -124,13 +124,13 @@ unit: $(addprefix unit-,$(UNITS))
 # do not finish last.
 TESTS = $(addprefix top-,$(TOP_TESTS)) $(addprefix unit-,$(UNITS)) model-test reg-header
 
-test: build-top
+test: $(call TOP_BUILDS,$(TOP_TESTS))
 	BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_tests.sh $(TESTS)
 
 # Longer runs outside CI, each listed in the test plan with the reason it left make test
 REGRESS = top-frer_replication_2 top-frer_replication_3 unit-frer-long
 
-regress: build-top
+regress: $(call TOP_BUILDS,$(patsubst top-%,%,$(filter top-%,$(REGRESS))))
 	BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_tests.sh $(REGRESS)
 
 # The FRER unit test with 600 replication runs instead of 60, in a folder of its own so that its

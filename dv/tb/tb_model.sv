@@ -87,7 +87,7 @@ package tb_model;
 
   function automatic void init();
     if (enabled) earlier_errors += icn_model_errors();
-    if (icn_model_init(NUM_SPUR, NUM_TRUNK) != 0) fail("model: init refused");
+    if (icn_model_init(PRESENT_SPURS, PRESENT_TRUNKS) != 0) fail("model: init refused");
     icn_model_set_option(OPT_LATENCY, STALL_PS);
     if (verbose) icn_model_set_option(OPT_VERBOSE, 1);
     enabled = 1;
@@ -120,7 +120,7 @@ package tb_model;
   function automatic void resume(string folder = ".");
     close();
     open_captures(folder);
-    if (icn_model_init(NUM_SPUR, NUM_TRUNK) != 0) fail("model: init refused");
+    if (icn_model_init(PRESENT_SPURS, PRESENT_TRUNKS) != 0) fail("model: init refused");
     icn_model_set_option(OPT_LATENCY, STALL_PS);
     if (verbose) icn_model_set_option(OPT_VERBOSE, 1);
     enabled = 1;

@@ -10,10 +10,26 @@ package tb_pkg;
 
   typedef logic [7:0] octets_t[$];
 
+  // Port numbering, the same at every size: spurs 0..11, trunks 12..13, host 14
   localparam int NUM_SPUR  = 12;
   localparam int NUM_TRUNK = 2;
   localparam int HOST_PORT = 14;
   localparam int NUM_PORTS = 15;
+
+  // Ports the build has, the lowest spurs and trunks of the numbering
+`ifndef TB_SPURS
+  `define TB_SPURS 12
+`endif
+`ifndef TB_TRUNKS
+  `define TB_TRUNKS 2
+`endif
+  localparam int PRESENT_SPURS  = `TB_SPURS;
+  localparam int PRESENT_TRUNKS = `TB_TRUNKS;
+
+  function automatic bit port_present(int port);
+    return port < NUM_SPUR ? port < PRESENT_SPURS :
+           port < NUM_SPUR + NUM_TRUNK ? port - NUM_SPUR < PRESENT_TRUNKS : port == HOST_PORT;
+  endfunction
 
   // Test status
   int unsigned errors;
@@ -220,6 +236,7 @@ package tb_pkg;
     // A plain queue polled by the driver: Verilator re-evaluates a blocked mailbox get on
     // every time step, which costs more than polling every 100 ns.
     function void send(line_item item);
+      if (!port_present(port)) fail($sformatf("port %0d: stimulus for a port this build does not have", port));
       queued++;
       if (item.mm == MM_EXPRESS || item.mm == MM_RAW) express.push_back(item);
       else ingress.push_back(item);

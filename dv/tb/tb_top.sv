@@ -1,4 +1,4 @@
-// Top-level testbench for icn_switch at full size
+// Top-level testbench for icn_switch at full size or with fewer ports
 `timescale 1ns/1ps
 
 module tb_top;
@@ -18,7 +18,7 @@ module tb_top;
     end
   end
 
-  // Switch
+  // Testbench interface
   tb_if tbi (.clk_core(clk_core));
   wire                 rst_core_n = tbi.rst_core_n;
   wire [NUM_SPUR-1:0]  rst_spur_rx_n = tbi.rst_spur_rx_n;
@@ -39,33 +39,37 @@ module tb_top;
   logic [47:0] ptp_time_sec;
   logic [29:0] ptp_time_ns;
 
+  // Switch
+  localparam int S = PRESENT_SPURS;
+  localparam int T = PRESENT_TRUNKS;
+
   icn_switch #(
-    .NUM_SPUR (NUM_SPUR),
-    .NUM_TRUNK(NUM_TRUNK)
+    .NUM_SPUR (S),
+    .NUM_TRUNK(T)
   ) dut (
     .clk_core      (clk_core),
     .rst_core_n    (rst_core_n),
-    .mii_rx_clk    (mii_rx_clk),
-    .mii_rxd       (mii_rxd),
-    .mii_rx_dv     (mii_rx_dv),
-    .mii_rx_er     (mii_rx_er),
-    .mii_tx_clk    (mii_tx_clk),
-    .mii_txd       (mii_txd),
-    .mii_tx_en     (mii_tx_en),
-    .mii_tx_er     (mii_tx_er),
-    .rst_spur_rx_n (rst_spur_rx_n),
-    .rst_spur_tx_n (rst_spur_tx_n),
-    .gmii_rx_clk   (gmii_rx_clk),
-    .gmii_rxd      (gmii_rxd),
-    .gmii_rx_dv    (gmii_rx_dv),
-    .gmii_rx_er    (gmii_rx_er),
-    .gmii_tx_clk   (gmii_tx_clk),
-    .gmii_gtx_clk  (gmii_gtx_clk),
-    .gmii_txd      (gmii_txd),
-    .gmii_tx_en    (gmii_tx_en),
-    .gmii_tx_er    (gmii_tx_er),
-    .rst_trunk_rx_n(rst_trunk_rx_n),
-    .rst_trunk_tx_n(rst_trunk_tx_n),
+    .mii_rx_clk    (mii_rx_clk[S-1:0]),
+    .mii_rxd       (mii_rxd[4*S-1:0]),
+    .mii_rx_dv     (mii_rx_dv[S-1:0]),
+    .mii_rx_er     (mii_rx_er[S-1:0]),
+    .mii_tx_clk    (mii_tx_clk[S-1:0]),
+    .mii_txd       (mii_txd[4*S-1:0]),
+    .mii_tx_en     (mii_tx_en[S-1:0]),
+    .mii_tx_er     (mii_tx_er[S-1:0]),
+    .rst_spur_rx_n (rst_spur_rx_n[S-1:0]),
+    .rst_spur_tx_n (rst_spur_tx_n[S-1:0]),
+    .gmii_rx_clk   (gmii_rx_clk[T-1:0]),
+    .gmii_rxd      (gmii_rxd[8*T-1:0]),
+    .gmii_rx_dv    (gmii_rx_dv[T-1:0]),
+    .gmii_rx_er    (gmii_rx_er[T-1:0]),
+    .gmii_tx_clk   (gmii_tx_clk[T-1:0]),
+    .gmii_gtx_clk  (gmii_gtx_clk[T-1:0]),
+    .gmii_txd      (gmii_txd[8*T-1:0]),
+    .gmii_tx_en    (gmii_tx_en[T-1:0]),
+    .gmii_tx_er    (gmii_tx_er[T-1:0]),
+    .rst_trunk_rx_n(rst_trunk_rx_n[T-1:0]),
+    .rst_trunk_tx_n(rst_trunk_tx_n[T-1:0]),
     .apb_psel      (apb_psel),
     .apb_penable   (apb_penable),
     .apb_pwrite    (apb_pwrite),
@@ -83,7 +87,7 @@ module tb_top;
   );
 
   // PHY models
-  for (genvar p = 0; p < NUM_SPUR; p++) begin : spur
+  for (genvar p = 0; p < S; p++) begin : spur
     mii_phy #(.PORT(p)) phy (
       .rx_clk  (mii_rx_clk[p]),
       .rxd     (mii_rxd[4*p +: 4]),
@@ -99,7 +103,7 @@ module tb_top;
     );
   end
 
-  for (genvar t = 0; t < NUM_TRUNK; t++) begin : trunk
+  for (genvar t = 0; t < T; t++) begin : trunk
     gmii_phy #(.PORT(NUM_SPUR + t)) phy (
       .rx_clk  (gmii_rx_clk[t]),
       .rxd     (gmii_rxd[8*t +: 8]),
@@ -114,6 +118,29 @@ module tb_top;
       .rx_rst_n  (rst_trunk_rx_n[t]),
       .core_rst_n(rst_core_n)
     );
+  end
+
+  // Absent ports keep their numbers and stay idle
+  if (S < NUM_SPUR) begin : no_spur
+    assign mii_rx_clk[NUM_SPUR-1:S] = '0;
+    assign mii_rx_dv[NUM_SPUR-1:S] = '0;
+    assign mii_rx_er[NUM_SPUR-1:S] = '0;
+    assign mii_rxd[4*NUM_SPUR-1:4*S] = '0;
+    assign mii_tx_clk[NUM_SPUR-1:S] = '0;
+    assign mii_tx_en[NUM_SPUR-1:S] = '0;
+    assign mii_tx_er[NUM_SPUR-1:S] = '0;
+    assign mii_txd[4*NUM_SPUR-1:4*S] = '0;
+  end
+  if (T < NUM_TRUNK) begin : no_trunk
+    assign gmii_rx_clk[NUM_TRUNK-1:T] = '0;
+    assign gmii_rx_dv[NUM_TRUNK-1:T] = '0;
+    assign gmii_rx_er[NUM_TRUNK-1:T] = '0;
+    assign gmii_rxd[8*NUM_TRUNK-1:8*T] = '0;
+    assign gmii_tx_clk[NUM_TRUNK-1:T] = '0;
+    assign gmii_gtx_clk[NUM_TRUNK-1:T] = '0;
+    assign gmii_tx_en[NUM_TRUNK-1:T] = '0;
+    assign gmii_tx_er[NUM_TRUNK-1:T] = '0;
+    assign gmii_txd[8*NUM_TRUNK-1:8*T] = '0;
   end
 
   apb_if bus (.clk(clk_core));

@@ -487,25 +487,25 @@
 
   task frer_case_generation();
     octets_t f, tagged_copy;
-    logic [47:0] source = mac_of(5, 1), gen_dst = listener(5), rem_dst = listener(6);
+    logic [47:0] source = mac_of(2, 1), gen_dst = listener(5), rem_dst = listener(6);
     int settings[int];
     logic [31:0] value;
 
     note("case: sequence generation with R-TAG insertion, and removal");
-    vlan_set(20, 15'h3030, 15'h1030);
-    port_vlan(5, 20);
+    vlan_set(20, 15'h300C, 15'h100C);
+    port_vlan(2, 20);
     fdb_static(gen_dst, 20, 15'h3000);
-    fdb_static(rem_dst, 20, 15'h0010);
+    fdb_static(rem_dst, 20, 15'h0008);
     stream_set(5, source, 20, 1, 5);
     frer_function(5, frer_ctrl(1, 1));
     wr(frer_reg(FRER_GEN_SEQ), 32'hFFFE);
     settings[12] = RTAG_INSERT;
     settings[13] = RTAG_INSERT;
-    settings[4] = RTAG_REMOVE;
+    settings[3] = RTAG_REMOVE;
     frer_rtag_ports(settings);
     tb_model::strict[12] = 1;
     tb_model::strict[13] = 1;
-    tb_model::strict[4] = 1;
+    tb_model::strict[3] = 1;
     #10000;
 
     // Numbered on both trunks, after the SA untagged and after the VLAN tag on trunk 13
@@ -515,35 +515,35 @@
       tb_model::expect_frame(12, rtag_insert(f, 12, number));
       tagged_copy = add_tag(f, 20, 0);
       tb_model::expect_frame(13, rtag_insert(tagged_copy, 16, number));
-      send_and_settle(5, f);
+      send_and_settle(2, f);
     end
 
     // A frame with an R-TAG keeps it and takes no number
     f = rtag_frame(gen_dst, source, 16'h4321, 80, -1, 8'd5);
     tb_model::expect_frame(12, f);
     tb_model::expect_frame(13, add_tag(f, 20, 0));
-    send_and_settle(5, f);
+    send_and_settle(2, f);
 
-    // Removal on spur 4, with and without a VLAN tag to lose as well
+    // Removal on spur 3, with and without a VLAN tag to lose as well
     f = rtag_frame(rem_dst, mac_of(12, 2), 16'h0777, 64, 20, 8'd12);
-    tb_model::expect_frame(4, rtag_remove(untag(f), 12));
+    tb_model::expect_frame(3, rtag_remove(untag(f), 12));
     send_and_settle(12, f);
-    f = rtag_frame(rem_dst, mac_of(5, 2), 16'h0778, 100, -1, 8'd5);
-    tb_model::expect_frame(4, rtag_remove(f, 12));
-    send_and_settle(5, f);
+    f = rtag_frame(rem_dst, mac_of(2, 2), 16'h0778, 100, -1, 8'd5);
+    tb_model::expect_frame(3, rtag_remove(f, 12));
+    send_and_settle(2, f);
     f = rtag_frame(rem_dst, mac_of(13, 2), 16'h0779, 100, 20, 8'd13);
-    tb_model::expect_frame(4, rtag_remove(untag(f), 12));
+    tb_model::expect_frame(3, rtag_remove(untag(f), 12));
     send_and_settle(13, f);
     drain(2000.0, 200.0);
     wait_expected(12, 100.0);
     wait_expected(13, 100.0);
-    wait_expected(4, 100.0);
+    wait_expected(3, 100.0);
     wr(frer_reg(FRER_SELECT), 32'd5);
     rd(frer_reg(FRER_GEN_SEQ), value);
     if (value != 32'd2) fail($sformatf("generation case: FRER_GEN_SEQ %0d after four numbers from 65534", value));
     tb_model::strict[12] = 0;
     tb_model::strict[13] = 0;
-    tb_model::strict[4] = 0;
+    tb_model::strict[3] = 0;
   endtask
 
   // The directed cases run as parts of their own seeds. The reset case waits out a 2 ms timer

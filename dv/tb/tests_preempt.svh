@@ -357,7 +357,7 @@
       // Half of a trunk's frames go to the other trunk, so that trunks see express frames
       // arrive during long preemptable frames on egress
       if (port >= NUM_SPUR && gen.chance(50)) dst = port == NUM_SPUR ? NUM_SPUR + 1 : NUM_SPUR;
-      else do dst = gen.range(0, NUM_SPUR + NUM_TRUNK - 1); while (dst == port);
+      else do dst = gen.range(0, NUM_SPUR + NUM_TRUNK - 1); while (dst == port || !port_present(dst));
       // Spur egress is slow, so long frames go to the trunks
       if (gen.chance(40)) begin
         item = express_item(sink_of(dst), mac_of(port, i), gen.range(64, dst < NUM_SPUR ? 128 : 400));
@@ -389,10 +389,11 @@
     note($sformatf("random part %0d of %0d", part, RANDOM_PARTS));
     power_on();
     for (int p = 0; p < NUM_SPUR + NUM_TRUNK; p++) begin
+      if (!port_present(p)) continue;
       fdb_static(sink_of(p), 1, 15'(1 << p));
       mm_link(p, gen.range(0, 1), 1, 10, 3, gen.range(0, 3));
     end
-    for (int p = 0; p < NUM_SPUR + NUM_TRUNK; p++) mm_wait_active(p);
+    for (int p = 0; p < NUM_SPUR + NUM_TRUNK; p++) if (port_present(p)) mm_wait_active(p);
     foreach (verifiers[i]) agent(verifiers[i]).verify_req = 1;
 
     // The outer fork keeps wait fork away from the host poller, which never ends
@@ -400,6 +401,7 @@
       begin
         for (int p = 0; p < NUM_SPUR + NUM_TRUNK; p++) begin
           automatic int port = p;
+          if (!port_present(p)) continue;
           fork random_source(port, port < NUM_SPUR ? RANDOM_SPUR_FRAMES : RANDOM_TRUNK_FRAMES, 300); join_none
         end
         wait fork;
@@ -416,6 +418,7 @@
       int ingress_joined[2] = '{0, 0};
       logic [31:0] value;
       for (int p = 0; p < NUM_SPUR + NUM_TRUNK; p++) begin
+        if (!port_present(p)) continue;
         read_counter(p, ICN_MIB_MM_ASS_OK, value);
         egress_cut[p >= NUM_SPUR] += tb_mm::port_of(p).preempted;
         ingress_joined[p >= NUM_SPUR] += int'(value);
@@ -588,19 +591,19 @@
   task test_preempt_errors();
     power_on();
     fdb_static(sink_of(13), 1, 15'h2000);
-    fdb_static(sink_of(4), 1, 15'h0010);
+    fdb_static(sink_of(3), 1, 15'h0008);
     fdb_static(sink_of(12), 1, 15'h1000);
     tb_model::strict[13] = 1;
     mm_link(2);
     mm_link(12);
-    mm_link(4);
+    mm_link(3);
     mm_wait_active(2);
     mm_wait_active(12);
-    mm_wait_active(4);
+    mm_wait_active(3);
     fork
       error_cases(2);
       error_cases(12);
-      verify_during_frame(4, 13);
+      verify_during_frame(3, 13);
     join
     verify_during_frame(12, 13);
     wait_expected(13, 5000.0);
@@ -616,12 +619,12 @@
     for (int p = 0; p < NUM_SPUR + NUM_TRUNK; p++) fdb_static(sink_of(p), 1, 15'(1 << p));
     wr(ICN_REG_IRQ_ENABLE, 32'h81);
     fork
-      minimum_nibble_corners(5);
+      minimum_nibble_corners(0);
       begin
-        express_during_verify(6);
-        jabber_in_fragment(7);
+        express_during_verify(1);
+        jabber_in_fragment(2);
       end
-      verify_failure(8);
+      verify_failure(3);
     join
     check_overruns();
   endtask
@@ -906,8 +909,8 @@
         tx_reset_case(13, 12, 1, 0, 60);
       end
       begin
-        tx_reset_case(3, 13, 4, 1, 70);
-        tx_reset_case(3, 13, 4, 0, 80);
+        tx_reset_case(3, 13, 0, 1, 70);
+        tx_reset_case(3, 13, 0, 0, 80);
       end
     join
     drain(6000.0, 300.0);

@@ -1,7 +1,9 @@
-# Top-level tests: tb_top is built once, then each test of dv/tests/top_tests.txt runs on seed 1
-# in its own folder, and its egress captures are decoded against the model's expectations.
+# Top-level tests: tb_top is built once at full size and once with fewer ports, then each test
+# of dv/tests/top_tests.txt runs on seed 1 on the build its second column names, in its own
+# folder, and its egress captures are decoded against the model's expectations.
 
 TOP_DIR   = $(BUILD)/top
+TOP_SMALL_DIR = $(BUILD)/top-small
 TOP_SRC   = $(shell find rtl dv/tb dv/sva dv/model -type f \( -name '*.v' -o -name '*.sv' -o -name '*.svh' \
                 -o -name '*.vh' -o -name '*.c' -o -name '*.h' -o -name '*.f' \))
 TOP_FLAGS = --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
@@ -38,17 +40,40 @@ $(TOP_DIR)/tb_top: $(TOP_SRC)
 	$(VERILATOR) $(TOP_FLAGS) -f dv/tb/files.f --top-module tb_top -Mdir $(TOP_DIR)/obj -o ../tb_top \
 	    > $(TOP_DIR)/build.log 2>&1 || (tail -30 $(TOP_DIR)/build.log; exit 1)
 
+# The small build has spurs 0..3 and trunks 12 and 13, with every table at its full size, so
+# each port and table runs the same RTL as at full size.
+TOP_SMALL_SIZE = +define+TB_SPURS=4 +define+TB_TRUNKS=2
+
+$(TOP_SMALL_DIR)/tb_top: $(TOP_SRC)
+	mkdir -p $(TOP_SMALL_DIR)
+	$(VERILATOR) $(TOP_FLAGS) $(TOP_SMALL_SIZE) -f dv/tb/files.f --top-module tb_top -Mdir $(TOP_SMALL_DIR)/obj \
+	    -o ../tb_top > $(TOP_SMALL_DIR)/build.log 2>&1 || (tail -30 $(TOP_SMALL_DIR)/build.log; exit 1)
+
 build-top: $(TOP_DIR)/tb_top
+
+build-top-small: $(TOP_SMALL_DIR)/tb_top
+	@true
+
+# The build of each test, full unless the list names the small one
+TOP_SMALL_TESTS := $(shell sed -e 's/\#.*//' dv/tests/top_tests.txt | awk '$$2 == "small" { print $$1 }')
+top_build = $(if $(filter $(1),$(TOP_SMALL_TESTS)),$(TOP_SMALL_DIR),$(TOP_DIR))
+TOP_BUILDS = $(if $(filter-out $(TOP_SMALL_TESTS),$(1)),build-top) $(if $(filter $(TOP_SMALL_TESTS),$(1)),build-top-small)
+
+ifneq ($(TOP_SMALL_TESTS),)
+$(addprefix build-top-,$(TOP_SMALL_TESTS)): build-top-small
+	@true
+endif
 
 build-top-%: build-top
 	@true
 
 # A test passes when it prints TEST PASSED, exits 0 within the time limit and its captures
 # match the expectations file.
-top-%: build-top
+top-%: build-top-%
 	rm -rf $(TOP_DIR)/$* && mkdir -p $(TOP_DIR)/$*
 	$(top_prepare_$*)
-	cd $(TOP_DIR)/$* && timeout $(TOP_TIMEOUT) ../tb_top +test=$* $(TOP_RUN) $(top_args_$*) > run.log 2>&1; \
+	cd $(TOP_DIR)/$* && timeout $(TOP_TIMEOUT) $(abspath $(call top_build,$*))/tb_top +test=$* $(TOP_RUN) $(top_args_$*) \
+	    > run.log 2>&1; \
 	    rc=$$?; grep -h '^latency_\|^blocking_\|^timestamp_\|^frer_\|^cbs_\|^TEST' run.log; \
 	    if [ $$rc -eq 124 ]; then echo "TEST FAILED: wall-clock time-out"; exit 1; fi; \
 	    grep -q '^TEST PASSED' run.log && [ $$rc -eq 0 ] || { tail -20 run.log; exit 1; }
