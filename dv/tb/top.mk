@@ -23,7 +23,7 @@ top_prepare_cases = $(PYTHON) dv/tests/cases/gen_cases.py $(TOP_DIR)/cases/input
 top_args_cases    = +cases=$(abspath $(TOP_DIR)/cases/input) +case_names=$(subst $(space),$(comma),$(strip $(TOP_CASES)))
 top_check_cases   = $(addprefix $(TOP_DIR)/cases/,$(TOP_CASES))
 
-.PHONY: build-top top mm-loop
+.PHONY: build-top build-top-small top mm-loop
 
 # The merge sublayer models of two link partners back to back, without the switch
 $(TOP_DIR)/tb_mm_loop: $(TOP_SRC)
