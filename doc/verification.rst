@@ -379,9 +379,12 @@ IPV class of an open gate entry                             ``top-qci_2``
 Top-level tests
 ---------------
 
-Every top-level test runs the full-size switch (12 spurs, 2 trunks) under ``dv/tb/tb_top.sv``,
-with every egress frame matched by the reference model, every counter reconciled at the end,
-and every capture decoded by tshark with its FCS checked.
+Every top-level test runs under ``dv/tb/tb_top.sv`` on one of two builds of the same RTL: the
+full-size switch (12 spurs, 2 trunks), or the small build with spurs 0 to 3, trunks 12 and 13 and
+every table at its full size. The second column of ``dv/tests/top_tests.txt`` names the build of
+each test, and "Run time" gives the list with the reasons. Every egress frame is matched by the
+reference model, every counter is reconciled at the end, and every capture is decoded by tshark
+with its FCS checked.
 
 Each PHY model also plays the link partner's MAC merge sublayer. It answers the switch's
 verifies, verifies the switch, and sends preemptable frames as SMD-S and SMD-C mPackets, cut at
@@ -407,11 +410,12 @@ runs, with maximum-length frames only where the phase needs them. The full-size 
 about 6 us per second of wall time, so a test must stay within about 4 ms of simulated time to
 finish within the aim of about 12 minutes a test. The random traffic is therefore split into
 three tests on their own seeds, ``top-preempt_random_1`` to ``top-preempt_random_3``. Each links
-and verifies all 14 line ports and sends three frames from each spur and 30 from each trunk,
-half of a trunk's frames to the other trunk. A part fails unless it split frames both ways on
-spurs and on trunks. On seed 1 the three parts together cut 10 frames on spur egress and 23 on
-trunk egress, and the switch reassembled 15 frames on spurs and 54 on trunks, in 3.5 to 6
-minutes of wall time each.
+and verifies every line port of its build and sends three frames from each spur and 30 from each
+trunk, half of a trunk's frames to the other trunk. Part 1 runs on the full-size build, so on all
+14 line ports, and parts 2 and 3 on the small build. A part fails unless it split frames both
+ways on spurs and on trunks. On seed 1, with all three parts at full size, they together cut 10
+frames on spur egress and 23 on trunk egress, and the switch reassembled 15 frames on spurs and
+54 on trunks, in 3.5 to 6 minutes of wall time each.
 
 To aim a request at a given nibble, ``top-blocking`` and ``top-preempt_corners`` first send
 express frames at random phases and take the mean time from the send to the byte boundary where
@@ -500,7 +504,7 @@ Test                         What it checks
                              in a continuation, the last nibble of a frame), then trunk 13 under back-to-back preemptable
                              frames with express frames from two spurs; prints ``blocking_spur_ns`` and ``blocking_trunk_ns``,
                              the worst time from an express frame's last ingress byte to its SMD-E, against 125 us on the spur
-``top-preempt_random_N``     preemptable and express traffic both ways on all 14 line ports, with random preemption points on
+``top-preempt_random_N``     preemptable and express traffic both ways on every line port of the build, with random preemption points on
                              the partners' side and express frames splitting the switch's own, random ``addFragSize`` on both
                              sides, verifies from two partners answered; N is 1 to 3, each part on its own seed with three
                              frames from each spur and 30 from each trunk, and at least one split frame each way on spurs and
@@ -625,7 +629,7 @@ its tolerance, because the formula ignores the refill that a full bucket loses i
 frames. The model, which both testbenches check every frame against, has the exact count.
 
 The wall times below were measured on seed 1 with ``time make top-NAME``, three tests at a time
-on the shared machine (load average 6 to 17), after one build of ``tb_top``, before the meter run
+on the shared machine (load average 6 to 17), after one build of ``tb_top`` at full size, before the meter run
 and the reset case were shortened. The tests with new cover lines ran on the same build.
 ``top-blocking`` and ``top-preempt_corners`` ran before a fix that moved the frame's end in their
 last-nibble line by four bytes, and were not rerun after it. The widths of the bounds do not
@@ -689,7 +693,8 @@ reset case wait of 3 ms         ``top-frer_cases_3``, 2.1 ms    the timer of 2 m
 Run time
 ~~~~~~~~
 
-``tb_top`` is built once per build folder, and ``make test`` then runs ``JOBS`` tests side by side,
+``tb_top`` is built once per build folder for each size that a listed test needs (see "Small
+build" below), and ``make test`` then runs ``JOBS`` tests side by side,
 the top-level tests first and the longest of them first, each with a wall-clock limit of 60
 minutes. The full-size top is flattened into one model of 124 MB of C++ in 154 files. Of the
 code that runs after start-up, 46 MB is the RTL and its checkers and 33.5 MB is the PHY models,
@@ -789,6 +794,129 @@ Three changes outside the testbench files of this section would pay, with their 
   would remove most of the 33.5 MB of testbench C++, about a quarter of the build.
 * The checkers cost about a third of the run time. Fewer sampled values (7,000 copies per step)
   and fewer concurrent assertions per clock would pay most.
+
+Small build
+~~~~~~~~~~~
+
+Most of the run time scales with the size of the design, because every core clock edge runs
+nearly all of the RTL and its checkers, while most top-level tests drive only a few ports. Those
+tests run on a small build of the same RTL, with ``NUM_SPUR`` 4 and ``NUM_TRUNK`` 2 and every
+table at its full size. A port keeps its number at every size (spurs 0 to 3, trunks 12 and 13,
+host 14), so every port and table of the small build runs the same modules as at full size.
+``make build-top-small`` builds it into its own folder with ``+define+TB_SPURS=4`` and
+``+define+TB_TRUNKS=2``. The testbench then has PHY models only on the ports present and ties the
+pins of the others low, and the reference model is started with the same port counts, so it
+drops a copy for an absent port as the switch does. A test that gives stimulus to an absent port
+fails.
+
+A test runs on the small build when every port it drives or checks exists there and the RTL path
+it exercises is the same. Where a test had picked its spurs freely, its traffic was moved to
+spurs 0 to 3 on both builds without a change to its checks: the generation source and the
+removal port of ``top-frer_cases_2`` (spurs 5 and 4, now 2 and 3), the verify case of
+``top-preempt_errors`` (spur 4, now 3), the four spurs of ``top-preempt_corners`` (5 to 8, now 0
+to 3) and the express source of ``top-preempt_resets`` (spur 4, now 0). ``top-preempt_random_N``
+links and loads the line ports of its build, at full size all 14 as before.
+
+The 24 tests on the small build are ``top-frer_replication_1``, ``top-blocking``,
+``top-frer_cases_4``, ``top-stream_id``, ``top-preempt_random_2``, ``top-preempt_random_3``,
+``top-frer_cases_3``, ``top-gates``, ``top-qci_3``, ``top-frer_cases_1``, ``top-qci_2``,
+``top-cbs``, ``top-preempt_errors``, ``top-preempt_corners``, ``top-frer_cases_2``, ``top-qci_1``,
+``top-reset_tx_release``, ``top-preempt_resets``, ``top-errors_rx``, ``top-jabber``,
+``top-rx_timeout``, ``top-reset_lines``, ``top-cell_drain``, ``top-ptp``.
+
+The tests that stay at full size are these, each with its reason:
+
+==========================  ==================================================================
+Test                        Reason for the full-size build
+==========================  ==================================================================
+``top-preempt_random_1``    preemptable and express traffic on all 14 line ports at once
+``top-gate_cases``          reads the reset state of the gate registers of every port
+``top-gate_spur``           the same reset-state walk, in the set-up it shares with
+                            ``top-gate_cases``
+``top-traffic``             the random traffic test over all 14 ports
+``top-line_rate``           line rate on every port at once
+``top-cases``               replays the generated cases, which use spurs 4 to 6
+``top-congestion``          six spurs loading one, with the admission drops that load gives
+``top-timestamps``          the timestamp target on every spur and trunk
+``top-reset_rx_end``        expects a flood on every line port
+``top-vlan``                VLAN members and floods over spurs 0 to 7 and both trunks
+``top-smoke``               flooding and broadcast to all ports
+``top-registers``           register walks over every port
+``top-latency``             measures the latency target on spur 4
+``top-aging``               a frame from every port, stations on spurs 5, 10 and 11
+``top-host``                broadcasts from spurs 5 to 7 to all ports
+``top-host_pop``            frames from spurs 4 to 7
+``top-tx_watchdog``         spur 5
+``top-tx_max_bytes``        spur 5
+``top-reset_port``          spurs 4 and 6
+``top-reset_core``          traffic from spur 9 across the core reset
+``top-desc_flood``          a broadcast flood to every port
+``top-short_frame``         traffic from every spur
+``top-bad_sa``              a flood to every port and a frame from spur 9
+==========================  ==================================================================
+
+The spurs of ``top-latency``, ``top-host_pop``, ``top-tx_watchdog``, ``top-tx_max_bytes`` and
+``top-reset_port`` look freely chosen as well, but these tests are short and were left at full
+size. ``top-gate_cases`` and ``top-gate_spur`` could move if their reset-state walk read only
+the ports of the build.
+
+The measured targets keep their tests: ``top-blocking`` and ``top-frer_replication_1`` measure
+on the small build, and ``top-latency`` and ``top-timestamps`` at full size. On seed 1
+``top-blocking`` printed the same figures on the small build as on the full-size one
+(``blocking_spur_ns`` 113,711 and ``blocking_trunk_ns`` 1,211), and ``top-frer_replication_1``
+again had no duplicate and no loss.
+
+The figures below were measured with ``/usr/bin/time make top-NAME`` on seed 1, one test on each
+build at a time, two runs side by side on the shared machine at the load average given, which
+other work set. The simulated time is that of the small build. Every test on the small build
+passed with its egress checks. The full-size figure is measured for 6 of the tests, taken from the
+table above for ``top-frer_cases_3`` and ``top-qci_3``, whose simulated time is the same, and
+estimated for the rest from the simulated time at the speed of the measured full-size runs (3,047
+core cycles per CPU second, against 5,787 on the small build). The simulated time of
+``top-preempt_random_2`` and ``_3`` differs between the builds, because their destinations are
+drawn from the ports present (part 2 simulated 1.15 ms at full size), so the full-size figure of
+part 3 is scaled from the CPU times of part 2. The full-size build ran with one compile job and
+the small one with two, each from an empty cache apart from a few compiles of an earlier start
+that was stopped.
+
+==============================  =========  ==========  ============  ==========  =========
+Run                             Simulated  CPU time,   Full-size     CPU time,   Load
+                                           full size   figure        small       average
+==============================  =========  ==========  ============  ==========  =========
+build of ``tb_top``                        1,183 s     measured      630 s       4 to 9
+``top-frer_replication_1``      4.79 ms    608 s       measured      345 s       4 to 8
+``top-blocking``                4.77 ms    616 s       measured      331 s       5 to 13
+``top-frer_cases_4``            4.34 ms    548 s       measured      306 s       5 to 15
+``top-stream_id``               4.73 ms    648 s       measured      308 s       4 to 15
+``top-preempt_random_2``        1.85 ms    158 s       measured      120 s       4 to 12
+``top-preempt_random_3``        2.44 ms    214 s       estimate      162 s       4 to 9
+``top-frer_cases_3``            2.42 ms    318 s       table above   162 s       9
+``top-gates``                   4.48 ms    611 s       measured      293 s       7 to 11
+``top-qci_3``                   2.19 ms    324 s       table above   146 s       7 to 10
+``top-frer_cases_1``            1.85 ms    242 s       estimate      123 s       10 to 13
+``top-qci_2``                   1.80 ms    236 s       estimate      122 s       13
+``top-cbs``                     4.12 ms    540 s       estimate      277 s       13
+``top-preempt_errors``          3.69 ms    484 s       estimate      241 s       13 to 15
+``top-preempt_corners``         2.54 ms    333 s       estimate      164 s       15
+``top-frer_cases_2``            0.80 ms    105 s       estimate      66 s        15
+``top-qci_1``                   0.70 ms    91 s        estimate      53 s        15
+``top-reset_tx_release``        1.13 ms    148 s       estimate      88 s        12 to 15
+``top-preempt_resets``          1.74 ms    229 s       estimate      129 s       11 to 12
+``top-errors_rx``               1.03 ms    135 s       estimate      84 s        11
+``top-jabber``                  0.96 ms    127 s       estimate      69 s        11
+``top-rx_timeout``              0.46 ms    60 s        estimate      40 s        11
+``top-reset_lines``             1.19 ms    157 s       estimate      78 s        12
+``top-cell_drain``              1.12 ms    147 s       estimate      83 s        11
+``top-ptp``                     0.07 ms    9 s         estimate      10 s        11
+==============================  =========  ==========  ============  ==========  =========
+
+The 24 tests take 3,799 s of CPU time on the small build against 7,090 s at full size, 55 minutes
+less, and the small build adds 10 minutes once per run, so ``make test`` saves about 44 minutes of
+CPU time. With the tests near 400 minutes before (see "Coverage and CI" in the known issues) they
+would need about 356. ``make test`` and ``.ci/run`` were not run as a whole after the change, so
+these are estimates from the single runs. The aim of 200 minutes is still missed. What remains is
+mostly in the tests that must stay at full size, and in the per-step and checker costs listed
+above.
 
 Model checking
 --------------
