@@ -6,10 +6,16 @@ out=${BUILD:-build}/tests
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$out"
 
+# CPU time of each target, its build of a unit testbench included, goes to NAME.time as
+# seconds of wall, user and system time, when GNU time is installed
+timer=()
+[ -x /usr/bin/time ] && timer=(/usr/bin/time -q -f '%e %U %S')
+
 for t in "$@"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
-  ( if make --no-print-directory -s "$t" > "$out/$t.out" 2>&1; then echo pass; else echo fail; fi \
-      > "$out/$t.result" ) &
+  rm -f "$out/$t.time"
+  ( if "${timer[@]}" ${timer:+-o "$out/$t.time"} make --no-print-directory -s "$t" > "$out/$t.out" 2>&1
+    then echo pass; else echo fail; fi > "$out/$t.result" ) &
 done
 wait
 
@@ -23,6 +29,15 @@ for t in "$@"; do
     fail=$((fail + 1)); echo "FAIL  $t"; tail -15 "$out/$t.out"
   fi
 done
+
+# CPU time per test, longest first, and the sum
+if [ ${#timer[@]} -gt 0 ]; then
+  for t in "$@"; do
+    [ -s "$out/$t.time" ] && awk -v t="$t" 'END { printf "%-28s %8.1f s CPU %8.1f s wall\n", t, $2 + $3, $1 }' "$out/$t.time"
+  done | sort -k2 -rn > "$out/cpu_time.txt"
+  awk '{ cpu += $2 } END { printf "CPU time of the tests: %.1f min\n", cpu / 60 }' "$out/cpu_time.txt"
+fi
+
 echo "$pass passed, $((fail + known)) failed"
 [ $known -eq 0 ] || echo "$known of the failures are listed known issues"
 [ $fail -eq 0 ]
