@@ -317,7 +317,7 @@ module gmii_phy #(
       rec.t_medium = rec.t_sfd + ag.tx_latency;
     end
 
-    void'(tb_mm::egress(PORT, bytes, rec, t_sym));
+    void'(tb_mm::monitor::egress(PORT, bytes, rec, t_sym));
     to_model(rec, bytes);
   endfunction
 

@@ -330,7 +330,7 @@ module mii_phy #(
       rec.t_medium = rec.t_sfd + ag.tx_latency;
     end
 
-    void'(tb_mm::egress(PORT, all, rec, t_byte));
+    void'(tb_mm::monitor::egress(PORT, all, rec, t_byte));
     to_model(rec, all);
   endfunction
 

@@ -21,7 +21,7 @@
     pk.lost = (flags & tb_model::LF_LOST) != 0 || item.garbage > 0;
     pk.rx_reset = (flags & tb_model::LF_RX_RESET) != 0;
     pk.rx_er = (flags & tb_model::LF_RX_ER) != 0;
-    tb_mm::ingress(PORT, pk);
+    tb_mm::monitor::ingress(PORT, pk);
 
     after_smd.data = tb_mm::slice(item.data, 1, item.sent_bytes - 1);
     after_smd.sent_bytes = after_smd.data.size();
@@ -142,7 +142,7 @@
       if (scratch.maybe_lost && !pk.lost)
         fail($sformatf("test set-up: port %0d fragment %0d started inside a receive recovery window", PORT, frag));
       debug($sformatf("port %0d: fragment %0d fc %0d count %0d, %0d bytes", PORT, frag, fc, count, body.size()));
-      tb_mm::ingress(PORT, pk);
+      tb_mm::monitor::ingress(PORT, pk);
 
       scratch.data = {tb_mm::slice(head, 1, head.size() - 1), body};
       scratch.sent_bytes = scratch.data.size();

@@ -246,41 +246,6 @@ package tb_mm;
     end
   endfunction
 
-  // One mPacket put on the switch's receive line by the partner, seen whole
-  function automatic void ingress(int port, mpacket pk);
-    mm_port mp = port_of(port);
-    if (pk.lost || pk.kind == PK_EXPRESS) return;
-    if (!mp.dut_enable) return;
-    case (pk.kind)
-      PK_UNKNOWN: if (!mp.rx_cut) mp.smd_error++;
-      PK_START: begin
-        if (mp.rx_cut) begin
-          mp.disabled_drops++;
-          return;
-        end
-        if (mp.open) abort(mp, ICN_RSN_REASSEMBLY);
-        mp.open = 1;
-        mp.open_fc = pk.frame_count;
-        mp.next_frag = 0;
-        mp.open_frags = 1;
-        mp.acc.delete();
-        take_body(mp, pk);
-      end
-      PK_CONT: begin
-        if (mp.rx_cut) return;
-        mp.frag_rx++;
-        if (!mp.open) mp.smd_error++;
-        else if (pk.frame_count != mp.open_fc || pk.frag_count != mp.next_frag) abort(mp, ICN_RSN_REASSEMBLY);
-        else begin
-          mp.open_frags++;
-          mp.next_frag = (mp.next_frag + 1) % 4;
-          take_body(mp, pk);
-        end
-      end
-      default: ;
-    endcase
-  endfunction
-
   // A receive reset outside any mPacket closes the open frame
   function automatic void ingress_reset(int port);
     mm_port mp = port_of(port);
@@ -314,134 +279,6 @@ package tb_mm;
     mp.aborted++;
   endfunction
 
-  // One burst seen leaving the switch, bytes from the first preamble byte on, checked here
-  // independently of the model. Returns the whole frame when the burst completes a preemptable
-  // one, else null.
-  function automatic egress_record egress(int port, octets_t bytes, egress_record rec, realtime t_byte[$]);
-    mm_port mp = port_of(port);
-    port_agent ag = agent(port);
-    bit cut = rec.tx_er || rec.abandoned;
-    int pre = 0;
-    mpacket pk;
-
-    while (pre < bytes.size() && bytes[pre] == ICN_PREAMBLE) pre++;
-    if (pre >= bytes.size()) return null;
-    pk = parse(pre, slice(bytes, pre, bytes.size() - pre));
-    pk.t_start = rec.t_start;
-    pk.t_smd = pre < t_byte.size() ? t_byte[pre] : rec.t_start;
-    pk.t_end = rec.t_end;
-    rec.t_smd = pk.t_smd;
-    if (pk.kind == PK_EXPRESS) begin
-      if (!cut) record(mp, pk, 0, pk.body.size() > 4 ? pk.body.size() - 4 : 0, 1, pk.body);
-      return null;
-    end
-
-    log_line(port, rec.t_start, cut ? "cut" : "whole", bytes);
-    mp.mpackets++;
-    if (!ag.mm_enable) begin
-      mon_fail(mp, $sformatf("delimiter %02x sent to a partner without a merge sublayer", bytes[pre]));
-      return null;
-    end
-    if (pk.kind == PK_CONT ? pre != 6 : pre != 7)
-      mon_fail(mp, $sformatf("%0d preamble bytes before delimiter %02x", pre, bytes[pre]));
-
-    case (pk.kind)
-      PK_VERIFY, PK_RESPOND: begin
-        // A transmit or core reset abandons the open frame, so the verify after it is legal
-        if (mp.mon_open && mp.mon_link_reset) mon_abandon(mp);
-        else if (mp.mon_open) mon_fail(mp, "verify or respond inside a preemptable frame");
-        if (cut) return null;
-        if (pk.body.size() != CONTROL_BYTES + 4 || !mcrc_ok(pk.body) || pk.body[0] != 0 ||
-            slice(pk.body, 0, CONTROL_BYTES) != slice(control_mpacket(ICN_SMD_V), 1, CONTROL_BYTES))
-          mon_fail(mp, $sformatf("malformed %s mPacket, %0d bytes ending %s", pk.kind == PK_VERIFY ? "verify" : "respond",
-                                 pk.body.size(), hex(slice(pk.body, pk.body.size() - 8, 8))));
-        else if (pk.kind == PK_VERIFY) begin
-          ag.verifies_seen++;
-          if (ag.mm_respond) ag.respond_req++;
-        end else ag.responds_seen++;
-        return null;
-      end
-
-      PK_START: begin
-        if (mp.mon_open) begin
-          if (mp.mon_link_reset) mon_abandon(mp);
-          else mon_fail(mp, "SMD-S while a preemptable frame is open");
-        end
-        if (mp.mon_next_start >= 0 && !mp.mon_link_reset && pk.frame_count != mp.mon_next_start)
-          mon_fail(mp, $sformatf("SMD-S frame count %0d, expected %0d", pk.frame_count, mp.mon_next_start));
-        mp.mon_next_start = (pk.frame_count + 1) % 4;
-        mp.mon_link_reset = 0;
-        mp.mon_open = 1;
-        mp.mon_fc = pk.frame_count;
-        mp.mon_next_frag = 0;
-        mp.mon_frags = 1;
-        mp.mon_acc.delete();
-        mp.mon_cuts.delete();
-        mp.mon_start = rec.t_start;
-        mp.mon_smd = pk.t_smd;
-      end
-
-      PK_CONT: begin
-        mp.frag_tx++;
-        if (!mp.mon_open) begin
-          mon_fail(mp, "continuation with no preemptable frame open");
-          return null;
-        end
-        if (pk.frame_count != mp.mon_fc || pk.frag_count != mp.mon_next_frag)
-          mon_fail(mp, $sformatf("continuation with frame count %0d, fragment count %0d; expected %0d, %0d",
-                                 pk.frame_count, pk.frag_count, mp.mon_fc, mp.mon_next_frag));
-        mp.mon_next_frag = (mp.mon_next_frag + 1) % 4;
-        mp.mon_frags++;
-      end
-
-      default: begin
-        mon_fail(mp, $sformatf("unknown delimiter %s", hex(slice(bytes, pre, 2))));
-        return null;
-      end
-    endcase
-
-    // Fragment data of an open frame
-    if (cut) begin
-      mp.mon_acc = {mp.mon_acc, pk.body};
-      mon_abandon(mp);
-      return null;
-    end
-    if (mcrc_ok(pk.body)) begin
-      int count = pk.body.size() - 4;
-      if (count < min_fragment(ag.dut_frag_size))
-        mon_fail(mp, $sformatf("fragment of %0d bytes, shorter than the minimum %0d", count,
-                               min_fragment(ag.dut_frag_size)));
-      record(mp, pk, mp.mon_acc.size(), count, 0, octets_t'{});
-      mp.mon_acc = {mp.mon_acc, slice(pk.body, 0, count)};
-      mp.mon_cuts.push_back(mp.mon_acc.size());
-      return null;
-    end
-
-    // Final fragment: the frame's own FCS ends it
-    begin
-      egress_record whole = new();
-      whole.port = port;
-      whole.data = {mp.mon_acc, pk.body};
-      whole.t_rise = rec.t_rise;
-      whole.t_start = mp.mon_start;
-      whole.t_smd = mp.mon_smd;
-      whole.t_end = rec.t_end;
-      whole.preamble_ok = 1;
-      whole.odd_nibble = rec.odd_nibble;
-      whole.fragments = mp.mon_frags;
-      mp.mon_open = 0;
-      if (!fcs_ok(whole.data))
-        mon_fail(mp, $sformatf("fragment ends with neither a good mCRC nor the frame's FCS: %s", hex(pk.body)));
-      foreach (mp.mon_cuts[i])
-        if (whole.data.size() - mp.mon_cuts[i] < 64)
-          mon_fail(mp, $sformatf("frame of %0d bytes preempted with %0d bytes left", whole.data.size(),
-                                 whole.data.size() - mp.mon_cuts[i]));
-      if (mp.mon_frags >= 2) mp.preempted++;
-      record(mp, pk, mp.mon_acc.size(), pk.body.size(), 1, whole.data);
-      return whole;
-    end
-  endfunction
-
   function automatic void record(mm_port mp, mpacket pk, int offset, int count, bit final_fragment, octets_t frame);
     fragment_record r = new();
     r.kind = pk.kind;
@@ -470,5 +307,175 @@ package tb_mm;
         fail($sformatf("port %0d: preemptable frame still open at the end, %0d fragments seen", p,
                        ports[p].mon_frags));
   endfunction
+
+  // ----------------------------------------------------------------------------------------
+  // Checks called from every PHY instance
+
+  // A package function is inlined into every caller, so these two are class methods, which are
+  // compiled once.
+  class monitor;
+    // One mPacket put on the switch's receive line by the partner, seen whole
+    static function void ingress(int port, mpacket pk);
+      mm_port mp = port_of(port);
+      if (pk.lost || pk.kind == PK_EXPRESS) return;
+      if (!mp.dut_enable) return;
+      case (pk.kind)
+        PK_UNKNOWN: if (!mp.rx_cut) mp.smd_error++;
+        PK_START: begin
+          if (mp.rx_cut) begin
+            mp.disabled_drops++;
+            return;
+          end
+          if (mp.open) abort(mp, ICN_RSN_REASSEMBLY);
+          mp.open = 1;
+          mp.open_fc = pk.frame_count;
+          mp.next_frag = 0;
+          mp.open_frags = 1;
+          mp.acc.delete();
+          take_body(mp, pk);
+        end
+        PK_CONT: begin
+          if (mp.rx_cut) return;
+          mp.frag_rx++;
+          if (!mp.open) mp.smd_error++;
+          else if (pk.frame_count != mp.open_fc || pk.frag_count != mp.next_frag) abort(mp, ICN_RSN_REASSEMBLY);
+          else begin
+            mp.open_frags++;
+            mp.next_frag = (mp.next_frag + 1) % 4;
+            take_body(mp, pk);
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // One burst seen leaving the switch, bytes from the first preamble byte on, checked here
+    // independently of the model. Returns the whole frame when the burst completes a preemptable
+    // one, else null.
+    static function egress_record egress(int port, octets_t bytes, egress_record rec, realtime t_byte[$]);
+      mm_port mp = port_of(port);
+      port_agent ag = agent(port);
+      bit cut = rec.tx_er || rec.abandoned;
+      int pre = 0;
+      mpacket pk;
+
+      while (pre < bytes.size() && bytes[pre] == ICN_PREAMBLE) pre++;
+      if (pre >= bytes.size()) return null;
+      pk = parse(pre, slice(bytes, pre, bytes.size() - pre));
+      pk.t_start = rec.t_start;
+      pk.t_smd = pre < t_byte.size() ? t_byte[pre] : rec.t_start;
+      pk.t_end = rec.t_end;
+      rec.t_smd = pk.t_smd;
+      if (pk.kind == PK_EXPRESS) begin
+        if (!cut) record(mp, pk, 0, pk.body.size() > 4 ? pk.body.size() - 4 : 0, 1, pk.body);
+        return null;
+      end
+
+      log_line(port, rec.t_start, cut ? "cut" : "whole", bytes);
+      mp.mpackets++;
+      if (!ag.mm_enable) begin
+        mon_fail(mp, $sformatf("delimiter %02x sent to a partner without a merge sublayer", bytes[pre]));
+        return null;
+      end
+      if (pk.kind == PK_CONT ? pre != 6 : pre != 7)
+        mon_fail(mp, $sformatf("%0d preamble bytes before delimiter %02x", pre, bytes[pre]));
+
+      case (pk.kind)
+        PK_VERIFY, PK_RESPOND: begin
+          // A transmit or core reset abandons the open frame, so the verify after it is legal
+          if (mp.mon_open && mp.mon_link_reset) mon_abandon(mp);
+          else if (mp.mon_open) mon_fail(mp, "verify or respond inside a preemptable frame");
+          if (cut) return null;
+          if (pk.body.size() != CONTROL_BYTES + 4 || !mcrc_ok(pk.body) || pk.body[0] != 0 ||
+              slice(pk.body, 0, CONTROL_BYTES) != slice(control_mpacket(ICN_SMD_V), 1, CONTROL_BYTES))
+            mon_fail(mp, $sformatf("malformed %s mPacket, %0d bytes ending %s", pk.kind == PK_VERIFY ? "verify" : "respond",
+                                   pk.body.size(), hex(slice(pk.body, pk.body.size() - 8, 8))));
+          else if (pk.kind == PK_VERIFY) begin
+            ag.verifies_seen++;
+            if (ag.mm_respond) ag.respond_req++;
+          end else ag.responds_seen++;
+          return null;
+        end
+
+        PK_START: begin
+          if (mp.mon_open) begin
+            if (mp.mon_link_reset) mon_abandon(mp);
+            else mon_fail(mp, "SMD-S while a preemptable frame is open");
+          end
+          if (mp.mon_next_start >= 0 && !mp.mon_link_reset && pk.frame_count != mp.mon_next_start)
+            mon_fail(mp, $sformatf("SMD-S frame count %0d, expected %0d", pk.frame_count, mp.mon_next_start));
+          mp.mon_next_start = (pk.frame_count + 1) % 4;
+          mp.mon_link_reset = 0;
+          mp.mon_open = 1;
+          mp.mon_fc = pk.frame_count;
+          mp.mon_next_frag = 0;
+          mp.mon_frags = 1;
+          mp.mon_acc.delete();
+          mp.mon_cuts.delete();
+          mp.mon_start = rec.t_start;
+          mp.mon_smd = pk.t_smd;
+        end
+
+        PK_CONT: begin
+          mp.frag_tx++;
+          if (!mp.mon_open) begin
+            mon_fail(mp, "continuation with no preemptable frame open");
+            return null;
+          end
+          if (pk.frame_count != mp.mon_fc || pk.frag_count != mp.mon_next_frag)
+            mon_fail(mp, $sformatf("continuation with frame count %0d, fragment count %0d; expected %0d, %0d",
+                                   pk.frame_count, pk.frag_count, mp.mon_fc, mp.mon_next_frag));
+          mp.mon_next_frag = (mp.mon_next_frag + 1) % 4;
+          mp.mon_frags++;
+        end
+
+        default: begin
+          mon_fail(mp, $sformatf("unknown delimiter %s", hex(slice(bytes, pre, 2))));
+          return null;
+        end
+      endcase
+
+      // Fragment data of an open frame
+      if (cut) begin
+        mp.mon_acc = {mp.mon_acc, pk.body};
+        mon_abandon(mp);
+        return null;
+      end
+      if (mcrc_ok(pk.body)) begin
+        int count = pk.body.size() - 4;
+        if (count < min_fragment(ag.dut_frag_size))
+          mon_fail(mp, $sformatf("fragment of %0d bytes, shorter than the minimum %0d", count,
+                                 min_fragment(ag.dut_frag_size)));
+        record(mp, pk, mp.mon_acc.size(), count, 0, octets_t'{});
+        mp.mon_acc = {mp.mon_acc, slice(pk.body, 0, count)};
+        mp.mon_cuts.push_back(mp.mon_acc.size());
+        return null;
+      end
+
+      // Final fragment: the frame's own FCS ends it
+      begin
+        egress_record whole = new();
+        whole.port = port;
+        whole.data = {mp.mon_acc, pk.body};
+        whole.t_rise = rec.t_rise;
+        whole.t_start = mp.mon_start;
+        whole.t_smd = mp.mon_smd;
+        whole.t_end = rec.t_end;
+        whole.preamble_ok = 1;
+        whole.odd_nibble = rec.odd_nibble;
+        whole.fragments = mp.mon_frags;
+        mp.mon_open = 0;
+        if (!fcs_ok(whole.data))
+          mon_fail(mp, $sformatf("fragment ends with neither a good mCRC nor the frame's FCS: %s", hex(pk.body)));
+        foreach (mp.mon_cuts[i])
+          if (whole.data.size() - mp.mon_cuts[i] < 64)
+            mon_fail(mp, $sformatf("frame of %0d bytes preempted with %0d bytes left", whole.data.size(),
+                                   whole.data.size() - mp.mon_cuts[i]));
+        if (mp.mon_frags >= 2) mp.preempted++;
+        record(mp, pk, mp.mon_acc.size(), pk.body.size(), 1, whole.data);
+        return whole;
+      end
+    endfunction
+  endclass
 
 endpackage

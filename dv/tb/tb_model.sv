@@ -130,66 +130,70 @@ package tb_model;
     icn_model_set_option(option, value);
   endfunction
 
-  function automatic void dispatch(model_call call);
-    int n, id, errors_before;
-    case (call.kind)
-      CALL_WRITE:
-        check(icn_model_reg_write(int'(call.addr), int'(call.data), int'(call.strb), int'(call.err), call.t_ps),
-              $sformatf("write %04x = %08x%s", call.addr, call.data, call.err ? " (pslverr)" : ""));
-      CALL_READ:
-        check(icn_model_reg_read(int'(call.addr), int'(call.data), int'(call.err), call.t_ps),
-              $sformatf("read %04x = %08x%s", call.addr, call.data, call.err ? " (pslverr)" : ""));
-      CALL_RX: begin
-        n = load(call.item.data);
-        if (call.item.sent_bytes < n) n = call.item.sent_bytes;
-        // -1 is also the answer for a burst the model ignores (lost or without SFD)
-        errors_before = icn_model_errors();
-        id = icn_model_rx_sv(call.port, buffer, n, call.flags, call.t_start_ps, call.t_ps);
-        if (icn_model_errors() != errors_before)
-          fail($sformatf("model: rx on port %0d refused: %s", call.port, icn_model_last_error()));
-        call.item.id = id;
-      end
-      CALL_EVENT:
-        check(icn_model_port_event(call.port, call.code, call.t_ps), $sformatf("port %0d event %0d", call.port, call.code));
-      CALL_TX: begin
-        n = load(call.bytes);
-        check(icn_model_tx_sv(call.port, buffer, n, call.flags, call.t_start_ps),
-              $sformatf("tx on port %0d of %0d bytes %s", call.port, n, hex(call.bytes)));
-      end
-      CALL_HOST: begin
-        n = load(call.bytes);
-        check(icn_model_host_rx_sv(buffer, n, call.code, call.t_ps),
-              $sformatf("host extraction of %0d bytes from port %0d %s", n, call.code, hex(call.bytes)));
-      end
-      CALL_RX_MP: begin
-        n = load(call.item.data);
-        if (call.item.sent_bytes < n) n = call.item.sent_bytes;
-        errors_before = icn_model_errors();
-        id = icn_model_rx_mpacket_sv(call.port, call.smd, buffer, n, call.flags, call.t_start_ps, call.t_ps);
-        if (icn_model_errors() != errors_before)
-          fail($sformatf("model: mPacket %02x on port %0d refused: %s", call.smd, call.port,
-                         icn_model_last_error()));
-        call.item.id = id;
-      end
-      CALL_TX_MP: begin
-        longint t_first;
-        n = load(call.bytes);
-        check(icn_model_tx_mpacket_sv(call.port, call.smd, buffer, n, call.flags, call.t_start_ps),
-              $sformatf("mPacket %02x on port %0d of %0d bytes %s", call.smd, call.port, n, hex(call.bytes)));
-        // A frame finished from fragments goes to the capture as one frame
-        n = icn_model_tx_completed_sv(buffer, t_first);
-        if (n > 0 && pcap[call.port] >= 0) void'(icn_pcap_write_sv(pcap[call.port], buffer, n, t_first));
-        if (n > 0) frames_out[call.port]++;
-      end
-      CALL_PTP:
-        check(icn_model_ptp_sample(call.t_ps, call.sec, call.ns), "PTP time sample");
-    endcase
-  endfunction
+  // A package function is inlined into every caller, and every PHY instance reaches this one, so
+  // it is a class method, which is compiled once.
+  class model_calls;
+    static function void dispatch(model_call call);
+      int n, id, errors_before;
+      case (call.kind)
+        CALL_WRITE:
+          check(icn_model_reg_write(int'(call.addr), int'(call.data), int'(call.strb), int'(call.err), call.t_ps),
+                $sformatf("write %04x = %08x%s", call.addr, call.data, call.err ? " (pslverr)" : ""));
+        CALL_READ:
+          check(icn_model_reg_read(int'(call.addr), int'(call.data), int'(call.err), call.t_ps),
+                $sformatf("read %04x = %08x%s", call.addr, call.data, call.err ? " (pslverr)" : ""));
+        CALL_RX: begin
+          n = load(call.item.data);
+          if (call.item.sent_bytes < n) n = call.item.sent_bytes;
+          // -1 is also the answer for a burst the model ignores (lost or without SFD)
+          errors_before = icn_model_errors();
+          id = icn_model_rx_sv(call.port, buffer, n, call.flags, call.t_start_ps, call.t_ps);
+          if (icn_model_errors() != errors_before)
+            fail($sformatf("model: rx on port %0d refused: %s", call.port, icn_model_last_error()));
+          call.item.id = id;
+        end
+        CALL_EVENT:
+          check(icn_model_port_event(call.port, call.code, call.t_ps), $sformatf("port %0d event %0d", call.port, call.code));
+        CALL_TX: begin
+          n = load(call.bytes);
+          check(icn_model_tx_sv(call.port, buffer, n, call.flags, call.t_start_ps),
+                $sformatf("tx on port %0d of %0d bytes %s", call.port, n, hex(call.bytes)));
+        end
+        CALL_HOST: begin
+          n = load(call.bytes);
+          check(icn_model_host_rx_sv(buffer, n, call.code, call.t_ps),
+                $sformatf("host extraction of %0d bytes from port %0d %s", n, call.code, hex(call.bytes)));
+        end
+        CALL_RX_MP: begin
+          n = load(call.item.data);
+          if (call.item.sent_bytes < n) n = call.item.sent_bytes;
+          errors_before = icn_model_errors();
+          id = icn_model_rx_mpacket_sv(call.port, call.smd, buffer, n, call.flags, call.t_start_ps, call.t_ps);
+          if (icn_model_errors() != errors_before)
+            fail($sformatf("model: mPacket %02x on port %0d refused: %s", call.smd, call.port,
+                           icn_model_last_error()));
+          call.item.id = id;
+        end
+        CALL_TX_MP: begin
+          longint t_first;
+          n = load(call.bytes);
+          check(icn_model_tx_mpacket_sv(call.port, call.smd, buffer, n, call.flags, call.t_start_ps),
+                $sformatf("mPacket %02x on port %0d of %0d bytes %s", call.smd, call.port, n, hex(call.bytes)));
+          // A frame finished from fragments goes to the capture as one frame
+          n = icn_model_tx_completed_sv(buffer, t_first);
+          if (n > 0 && pcap[call.port] >= 0) void'(icn_pcap_write_sv(pcap[call.port], buffer, n, t_first));
+          if (n > 0) frames_out[call.port]++;
+        end
+        CALL_PTP:
+          check(icn_model_ptp_sample(call.t_ps, call.sec, call.ns), "PTP time sample");
+      endcase
+    endfunction
+  endclass
 
   function automatic void submit(model_call call);
     if (!enabled) return;
     if (undecided > 0) held.push_back(call);
-    else dispatch(call);
+    else model_calls::dispatch(call);
   endfunction
 
   // A burst that started inside a receive recovery window may be lost without a trace, so the
@@ -213,7 +217,7 @@ package tb_model;
                        real'(call.t_start_ps) / 1.0e6, seen ? "received" : "lost"));
         call.item.maybe_lost = 0;
       end
-      dispatch(call);
+      model_calls::dispatch(call);
     end
     held.delete();
     undecided = 0;
