@@ -129,7 +129,7 @@
     int other = port == NUM_SPUR ? NUM_SPUR + 1 : NUM_SPUR;
     logic [47:0] sa = mac_of(port, 200 + index % 8);
     if (gen.range(0, 63) == 0)
-      return make_frame(sink_of(gen.range(0, NUM_SPUR - 1)), sa, gen.range(64, 128), -1, 0, 0, 16'h88B5, gen);
+      return make_frame(sink_of(gen.range(0, PRESENT_SPURS - 1)), sa, gen.range(64, 128), -1, 0, 0, 16'h88B5, gen);
     if (gen.chance(50))
       return make_frame(sink_of(other), sa, gen.range(64, max_length), 1, EXPRESS_PCP, 0, 16'h88B5, gen);
     return make_frame(sink_of(other), sa, gen.range(64, max_length), -1, 0, 0, 16'h88B5, gen);
@@ -315,7 +315,7 @@
   task flood_spur(int port, realtime t_end);
     int index = 0;
     while ($realtime < t_end) begin
-      int dst = gen.chance(50) ? (port + 1) % NUM_SPUR : NUM_SPUR + gen.range(0, 1);
+      int dst = gen.chance(50) ? (port + 1) % PRESENT_SPURS : NUM_SPUR + gen.range(0, 1);
       int length = gen.range(64, 200);
       line_item item;
       if (gen.chance(30)) item = express_item(sink_of(dst), mac_of(port, index % 8), length);
@@ -362,7 +362,7 @@
 
     // Learning off and static entries for every sink, so that every lookup has one answer
     vlan_set(1, 15'h3FFF, 15'h3FFF, 0);
-    for (int p = 0; p < NUM_SPUR + NUM_TRUNK; p++) fdb_static(sink_of(p), 1, 15'(1 << p));
+    for (int p = 0; p < NUM_SPUR + NUM_TRUNK; p++) if (port_present(p)) fdb_static(sink_of(p), 1, 15'(1 << p));
 
     // Trunk 12 verifies, trunk 13 has verify disabled
     mm_link(NUM_SPUR, 0, 1);
@@ -392,6 +392,7 @@
       begin
         for (int p = 0; p < NUM_SPUR + NUM_TRUNK; p++) begin
           automatic int port = p;
+          if (!port_present(p)) continue;
           fork
             if (port < NUM_SPUR) flood_spur(port, flood_t_end);
             else flood_trunk(port);
