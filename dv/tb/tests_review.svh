@@ -250,6 +250,7 @@
         if (c < 20 || (c >= 32 && c < 32 + ICN_RSN_COUNT)) resets.push_back('{mib_reg(p, c), 32'h0});
     check_reads(resets);
     if (vif.ptp_time_valid !== 1'b0) fail("ptp_time_valid high seen the time was set");
+    for (int p = 0; p < NUM_PORTS; p++) gate_reset_state(p);
 
     // Read/write
     write_read(ICN_REG_SCRATCH, 32'hA5C3_0F96);

@@ -453,23 +453,26 @@
   // Directed cases
 
   // After reset every gate is open, hold released, no list and no change
-  task case_reset_state();
+  task gate_reset_state(int port);
     logic [31:0] value;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      expect_gate_status(p, 0, 0, 0, ALL_OPEN, "after reset");
-      for (int off = SCHED_CHANGE_ERRORS; off <= SCHED_OPER_LEN; off += 4) begin
-        rd(sched_reg(p, off), value);
-        if (value !== 0) fail($sformatf("port %0d: region 8 offset %02x reads %08x after reset", p, off, value));
-      end
-      for (int c = 0; c < 8; c++) begin
-        rd(sched_reg(p, SCHED_CBS_CREDIT + 4 * c), value);
-        if (value !== 0) fail($sformatf("port %0d: CBS_CREDIT %0d reads %08x after reset", p, c, value));
-      end
-      if (p < NUM_SPUR + NUM_TRUNK) begin
-        mm_status(p, value);
-        if (value[4] !== 1'b0) fail($sformatf("port %0d: hold asserted after reset, PORT_MM_STATUS %08x", p, value));
-      end
+    expect_gate_status(port, 0, 0, 0, ALL_OPEN, "after reset");
+    for (int off = SCHED_CHANGE_ERRORS; off <= SCHED_OPER_LEN; off += 4) begin
+      rd(sched_reg(port, off), value);
+      if (value !== 0) fail($sformatf("port %0d: region 8 offset %02x reads %08x after reset", port, off, value));
     end
+    for (int c = 0; c < 8; c++) begin
+      rd(sched_reg(port, SCHED_CBS_CREDIT + 4 * c), value);
+      if (value !== 0) fail($sformatf("port %0d: CBS_CREDIT %0d reads %08x after reset", port, c, value));
+    end
+    if (port < NUM_SPUR + NUM_TRUNK) begin
+      mm_status(port, value);
+      if (value[4] !== 1'b0) fail($sformatf("port %0d: hold asserted after reset, PORT_MM_STATUS %08x", port, value));
+    end
+  endtask
+
+  // The ports of the build here, every port in top-registers
+  task case_reset_state();
+    for (int p = 0; p < NUM_PORTS; p++) if (port_present(p)) gate_reset_state(p);
 
     // One frame of each class crosses at once
     for (int c = 0; c < 8; c++) send_item(13, class_item(13, 12, c, 64, 200 + c));
