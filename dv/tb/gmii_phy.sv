@@ -40,7 +40,7 @@ module gmii_phy #(
     t = $realtime + ag.rx_phase;
     forever begin
       t += HALF_NS * (1.0 + ag.rx_ppm * 1.0e-6);
-      #(t - $realtime);
+      #((rx_clk ? core_edge(t) : t) - $realtime);
       if (rx_clk == 0 && ag.rx_hold) begin
         while (ag.rx_hold) #(HALF_NS);
         t = $realtime;
@@ -56,7 +56,7 @@ module gmii_phy #(
     t = $realtime + ag.tx_phase;
     forever begin
       t += HALF_NS * (1.0 + ag.tx_ppm * 1.0e-6);
-      #(t - $realtime);
+      #((tx_clk ? core_edge(t) : t) - $realtime);
       if (tx_clk == 0 && ag.tx_hold) begin
         tx_held = 1;
         while (ag.tx_hold) #(HALF_NS);

@@ -31,6 +31,15 @@ package tb_pkg;
            port < NUM_SPUR + NUM_TRUNK ? port - NUM_SPUR < PRESENT_TRUNKS : port == HOST_PORT;
   endfunction
 
+  // Core clock edges every 1.25 ns from time 0
+  localparam real CORE_HALF_NS = 1.25;
+
+  // The line clocks fall on the nearest core clock edge. The RTL uses only their rising edges,
+  // and a falling edge at a time of its own costs the model a whole time step.
+  function automatic realtime core_edge(realtime t);
+    return real'(longint'(t / CORE_HALF_NS)) * CORE_HALF_NS;
+  endfunction
+
   // Test status
   int unsigned errors;
   string       first_error = "";

@@ -4,8 +4,6 @@
 module tb_top;
   import tb_pkg::*;
 
-  localparam real CORE_HALF_NS = 1.25;
-
   // Clocks and resets
   logic clk_core = 0;
 
