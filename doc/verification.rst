@@ -604,7 +604,8 @@ Test                         What it checks
                              on both trunks together (one preamble byte, 1 to 7 bytes after the delimiter, one idle
                              byte). Trunk 12 has verified and trunk 13 has verify disabled, and software reads the
                              merge counters of both trunks back to back throughout. Meanwhile every spur sends 64- to
-                             200-byte frames at about three quarters of line rate to the next spur and to the trunks.
+                             200-byte frames at about three quarters of line rate to the next spur and to the trunks
+                             (spurs 0 to 3 on the small build, where the test runs).
                              Every delivered frame is scored, every counter word of every port must have one model
                              value and match it, and the congestion drops must read 0
 ===========================  ==========================================================================================
@@ -655,8 +656,10 @@ each storm keeps the densest bursts on both trunks for about 110 us (45,000 core
 times the longest wait of an event kind, and the ten storms meet the spur traffic and the counter
 reads in different phases. Between the storms, runs of up to 200 bursts of one kind at the 12-byte
 gap pile up one kind at a time. The flood is 2.5 ms, about 24,000 bursts per trunk, 20,000 of
-them in storms. On seed 1 the test simulated 2.9 ms in 7.0 CPU minutes (6.9 us per second) and
-passed, with 431 copies scored and 645 counter words, each with one model value, matched. The
+them in storms. On seed 1 at full size the test simulated 2.9 ms in 7.0 CPU minutes (6.9 us per
+second) and passed, with 431 copies scored and 645 counter words, each with one model value,
+matched. On the small build it simulated 2.87 ms in 3.7 CPU minutes and passed with 231 copies
+and the same 645 counter words. The
 reference model's ``icn_model_counter_range`` gives the range it allows for a counter word, which
 the test requires to be a single value. The model used to allow ``MM_FRAG_RX`` either way for a
 continuation with no frame open and for an SMD-C with a bad fragment count byte. It now counts the
@@ -696,11 +699,11 @@ Run time
 ``tb_top`` is built once per build folder for each size that a listed test needs (see "Small
 build" below), and ``make test`` then runs ``JOBS`` tests side by side,
 the top-level tests first and the longest of them first, each with a wall-clock limit of 60
-minutes. The full-size top is flattened into one model of 124 MB of C++ in 154 files. Of the
-code that runs after start-up, 46 MB is the RTL and its checkers and 33.5 MB is the PHY models,
-because every one of the 14 instances carries its own inlined copy of the reference model calls.
-The start-up code (26 MB) is compiled at -O0, which saves about a minute of CPU time on the two
-largest of those files alone (32.2 s at -O1, 17.3 s at -O0).
+minutes. ``dv/scripts/run_tests.sh`` times every test with GNU time, the build of a unit
+testbench included, and ``make test`` prints the sum and leaves the list in
+``BUILD/tests/cpu_time.txt``, longest first. The full-size top is flattened into one model of
+113.4 MB of C++ in 159 files. The start-up code is compiled at -O0, which saves about a minute of
+CPU time on the two largest of those files alone (32.2 s at -O1, 17.3 s at -O0).
 
 Verilator evaluates the model once for every instant at which any clock has an edge. The core
 clock has two edges per cycle, and the line clocks, which run at random phase and up to 100 ppm
@@ -718,7 +721,8 @@ core clock rising edge                     about 125,000 in the active and NBA r
 line receive clock rising edge             157 (the write side of the receive FIFO)
 line transmit clock rising edge            about 2,850, almost all in the PHY model's capture, whose
                                            inlined locals are set up on every edge
-falling edge of a line clock               only the PHY model's driver
+falling edge of a line clock               only the PHY model's driver, and now on a core clock
+                                           edge (see below)
 every step                                 7,000 copies of sampled values for the checkers, the
                                            trigger computation and the test of 1,027 trigger groups
 =========================================  ==========================================================
@@ -782,18 +786,55 @@ the -O3 runtime that is about 33 minutes of CPU time. The whole test phase was n
 because the machine stayed at a load average of 10 to 16 and a run at two jobs would not have
 ended in the time available.
 
-Three changes outside the testbench files of this section would pay, with their measured basis:
+Two changes to the testbench have since cut the cost of the steps and of the build:
 
 * The falling edges of the line clocks drive only the PHY models, because the RTL uses their rising
-  edges alone. Moving each falling edge to the nearest edge of the core clock (at most 0.625 ns off,
-  which leaves the rising edges asynchronous with their ppm) would remove about 1.4 of the 4.83
-  steps per core cycle. A step without logic costs about 27,000 instructions (sampling, triggers,
-  dispatch), so this saves about 5 % of the run time.
-* The reference model calls of the PHY models (``dispatch`` and ``submit`` of the model package)
-  are inlined into every PHY instance. Marking them ``no_inline_task`` or moving them into a class
-  would remove most of the 33.5 MB of testbench C++, about a quarter of the build.
-* The checkers cost about a third of the run time. Fewer sampled values (7,000 copies per step)
-  and fewer concurrent assertions per clock would pay most.
+  edges alone. Each falling edge now comes at the nearest edge of the core clock, at most 0.625 ns
+  from its place, so it no longer takes a time step of its own. The rising edges stay asynchronous
+  with their ppm. This removes about 1.4 of the 4.83 steps per core cycle.
+* The reference model's dispatch and the ingress and egress checks of the mPacket monitor are now
+  class methods. A package function is inlined into every caller, so each of the 14 PHY instances
+  used to carry its own copy of them. The full-size model went from 136.5 MB of C++ in 166 files
+  to 113.4 MB in 159 files, and the small one from 73.0 to 62.1 MB.
+
+Both were measured on seed 1 on the shared machine at a load average of 15 to 24, which inflates
+CPU time, so each pair of test runs below was made side by side. The earlier small build already
+had the new falling edges, which do not change the size of the code, so its row shows the class
+methods alone, as does the row of ``top-qci_1``. The full-size rows show both changes. The
+full-size build before the change ran at a load average of 2 to 18, the others at 15 to 24.
+
+===============================================================  ==========  =========
+Run                                                              CPU before  CPU after
+===============================================================  ==========  =========
+build of ``tb_top`` at full size, two compile jobs, empty cache  1,018 s     616 s
+build of the small ``tb_top``                                    581 s       325 s
+``top-smoke`` (665 us)                                           92.3 s      84.6 s
+``top-latency`` (522 us)                                         74.9 s      69.2 s
+``top-host_pop``                                                 58.1 s      54.9 s
+``top-qci_1`` on the small build (695 us)                        51.7 s      50.0 s
+===============================================================  ==========  =========
+
+The tests take 5.5 to 8.4 % less CPU time at full size. Judged by ``top-qci_1``, about 3 % of it
+comes from the class methods.
+``top-latency`` printed 1,442 ns before and after, and ``top-timestamps`` (2.34 ms, 301 s at full
+size) printed 0.621 core cycles after the change, the figures of the results table.
+
+These were tried and not kept:
+
+* ``unit-merge`` with the core clock of each port stopped once the port is done, as its line
+  clocks already are. The run took 290 s instead of 348 s, but the finished trunk no longer draws
+  from the simulator's shared random stream, so the spur's random part changed, and the spur's
+  directed worst case moved by 0.3 ns through the gated clock. The test's figures must stay those
+  of its seed.
+* Unit testbenches at -O0. A build of ``unit-trunk_mac`` took 26 s instead of 43 s, but
+  ``unit-reassembly`` ran for 41 s instead of 6.4 s. Only the units whose run is under a second
+  would gain, about 1.5 minutes in all.
+* One module class for all PHY instances, with the port number as an input and
+  ``no_inline_module``. Verilator still wrote the code of each instance (73.0 and 72.2 MB on the
+  small build). ``no_inline_task`` on the package functions themselves is refused by Verilator
+  5.052, because they use package variables.
+
+The checkers, about a third of the run time, were not changed.
 
 Small build
 ~~~~~~~~~~~
@@ -817,12 +858,23 @@ removal port of ``top-frer_cases_2`` (spurs 5 and 4, now 2 and 3), the verify ca
 to 3) and the express source of ``top-preempt_resets`` (spur 4, now 0). ``top-preempt_random_N``
 links and loads the line ports of its build, at full size all 14 as before.
 
-The 24 tests on the small build are ``top-frer_replication_1``, ``top-blocking``,
+Five more tests moved later. ``top-fit_verify`` and ``top-fit_preempt`` use the trunks alone.
+``top-mpacket_flood`` floods the trunks, which both builds have, and its spur traffic now comes
+from the spurs of its build. That traffic adds a few percent at most to the counter events of the
+flood, and every counter word of all 15 ports is still checked for one model value. On seed 1 it
+scored 231 copies on the small build against 431 at full size. ``top-gate_cases`` and
+``top-gate_spur`` drive spur 0 and both trunks only, and their walk of the gate registers after
+reset now covers the ports of their build. The same walk over all 15 ports was added to
+``top-registers``, which runs at full size, so no port's reset state goes unchecked.
+
+The 29 tests on the small build are ``top-frer_replication_1``, ``top-blocking``,
 ``top-frer_cases_4``, ``top-stream_id``, ``top-preempt_random_2``, ``top-preempt_random_3``,
-``top-frer_cases_3``, ``top-gates``, ``top-qci_3``, ``top-frer_cases_1``, ``top-qci_2``,
-``top-cbs``, ``top-preempt_errors``, ``top-preempt_corners``, ``top-frer_cases_2``, ``top-qci_1``,
-``top-reset_tx_release``, ``top-preempt_resets``, ``top-errors_rx``, ``top-jabber``,
-``top-rx_timeout``, ``top-reset_lines``, ``top-cell_drain``, ``top-ptp``.
+``top-frer_cases_3``, ``top-gates``, ``top-gate_cases``, ``top-gate_spur``,
+``top-mpacket_flood``, ``top-qci_3``, ``top-frer_cases_1``, ``top-qci_2``, ``top-cbs``,
+``top-preempt_errors``, ``top-preempt_corners``, ``top-frer_cases_2``, ``top-qci_1``,
+``top-fit_verify``, ``top-reset_tx_release``, ``top-preempt_resets``, ``top-errors_rx``,
+``top-jabber``, ``top-rx_timeout``, ``top-reset_lines``, ``top-cell_drain``, ``top-fit_preempt``
+and ``top-ptp``.
 
 The tests that stay at full size are these, each with its reason:
 
@@ -830,9 +882,6 @@ The tests that stay at full size are these, each with its reason:
 Test                        Reason for the full-size build
 ==========================  ==================================================================
 ``top-preempt_random_1``    preemptable and express traffic on all 14 line ports at once
-``top-gate_cases``          reads the reset state of the gate registers of every port
-``top-gate_spur``           the same reset-state walk, in the set-up it shares with
-                            ``top-gate_cases``
 ``top-traffic``             the random traffic test over all 14 ports
 ``top-line_rate``           line rate on every port at once
 ``top-cases``               replays the generated cases, which use spurs 4 to 6
@@ -841,7 +890,8 @@ Test                        Reason for the full-size build
 ``top-reset_rx_end``        expects a flood on every line port
 ``top-vlan``                VLAN members and floods over spurs 0 to 7 and both trunks
 ``top-smoke``               flooding and broadcast to all ports
-``top-registers``           register walks over every port
+``top-registers``           register walks over every port, the gate registers after reset
+                            among them
 ``top-latency``             measures the latency target on spur 4
 ``top-aging``               a frame from every port, stations on spurs 5, 10 and 11
 ``top-host``                broadcasts from spurs 5 to 7 to all ports
@@ -857,8 +907,7 @@ Test                        Reason for the full-size build
 
 The spurs of ``top-latency``, ``top-host_pop``, ``top-tx_watchdog``, ``top-tx_max_bytes`` and
 ``top-reset_port`` look freely chosen as well, but these tests are short and were left at full
-size. ``top-gate_cases`` and ``top-gate_spur`` could move if their reset-state walk read only
-the ports of the build.
+size.
 
 The measured targets keep their tests: ``top-blocking`` and ``top-frer_replication_1`` measure
 on the small build, and ``top-latency`` and ``top-timestamps`` at full size. On seed 1
@@ -912,11 +961,68 @@ build of ``tb_top``                        1,183 s     measured      630 s      
 
 The 24 tests take 3,799 s of CPU time on the small build against 7,090 s at full size, 55 minutes
 less, and the small build adds 10 minutes once per run, so ``make test`` saves about 44 minutes of
-CPU time. With the tests near 400 minutes before (see "Coverage and CI" in the known issues) they
-would need about 356. ``make test`` and ``.ci/run`` were not run as a whole after the change, so
-these are estimates from the single runs. The aim of 200 minutes is still missed. What remains is
-mostly in the tests that must stay at full size, and in the per-step and checker costs listed
-above.
+CPU time.
+
+The five tests that moved later were measured on the small build with the new falling edges and
+before the class methods (see above), on seed 1 at a load average of 15 to 24, two at a time with
+``make test``'s runner. ``top-mpacket_flood`` was measured at full size as well. The other
+full-size figures are estimates from the simulated time at 7.0 us per CPU second, the mean speed of
+the four full-size runs made before the change at that load. All five pass on the small build. On
+the build with both changes ``top-mpacket_flood`` took 207 s and ``top-fit_preempt`` 9 s, and
+``top-preempt_corners`` (2.54 ms, 178 s) passed as well.
+
+=====================  =========  ===================  ===============
+Run                    Simulated  CPU time, full size  CPU time, small
+=====================  =========  ===================  ===============
+``top-gate_cases``     3.34 ms    477 s (estimate)     246 s
+``top-gate_spur``      3.22 ms    460 s (estimate)     236 s
+``top-mpacket_flood``  2.87 ms    447 s (2.90 ms)      220 s
+``top-fit_verify``     0.98 ms    140 s (estimate)     72 s
+``top-fit_preempt``    0.13 ms    18 s (estimate)      10 s
+=====================  =========  ===================  ===============
+
+The five take 784 s on the small build against about 1,540 s at full size, 12.6 minutes less.
+
+CPU time of a CI run
+~~~~~~~~~~~~~~~~~~~~
+
+The budget is about 200 minutes of CPU time for the whole of ``.ci/run``, builds included, because
+a later CI machine may have only two cores. The last rehearsal, on the design without the small
+build, took about 308 (see "Coverage and CI" in the known issues). ``.ci/run`` and ``make test``
+were not run as a whole after the changes of this section, so the table gives an estimate in CPU
+minutes, built from these parts:
+
+* The lint, elaboration, builds and unit testbenches were measured in this tree, the unit
+  testbenches once with ``make test``'s runner at one job (load average 2 to 20). ``unit-merge``
+  takes 7.9 of their 26.6 minutes, and their builds take 17.1.
+* The 24 tests of the small build are those of the first table above, the five later ones those
+  of the second.
+* The full-size tests were not all run. Their figure before is the last rehearsal's 278 minutes
+  (including about 10 for the test that was run again alone) less the lint, elaboration, full-size build and unit
+  testbenches measured here and the 24 small-build tests at full size (118.2 minutes). The five
+  tests that moved take 25.7 of those minutes at full size.
+* Every top-level test is taken as 7 % faster after the falling edges and the class methods,
+  the mean of the three full-size runs measured side by side. The five later tests are already
+  counted with the falling edges, so they get only 3 %.
+
+==================================================================  ======  =====  =====================
+Part of ``.ci/run``                                                 Before  After  Source
+==================================================================  ======  =====  =====================
+``make lint`` and ``make elab``                                     1.6     1.6    measured, 41 and 57 s
+build of ``tb_top`` at full size                                    17.0    10.3   measured
+build of the small ``tb_top``                                       9.7     5.4    measured
+unit testbenches with their builds, ``model-test``, ``reg-header``  26.6    26.6   measured once
+top-level tests on the small build (24 before, 29 after)            63.3    71.6   measured, scaled
+top-level tests at full size (26 before, 21 after)                  114.6   82.7   derived, scaled
+``make coverage``, ``make formal`` and ``make mutants``             30      30     last rehearsal
+whole run                                                           263     228    estimate
+==================================================================  ======  =====  =====================
+
+The estimate leaves the run about 28 minutes of CPU time over its budget. On a machine with two
+cores that is nearly two hours, at the limit of the CI run, and the wall time on 8 cores was not
+measured. What remains is mostly in the 21 full-size tests (about 83 minutes) and the unit
+testbenches (27 minutes, two thirds of it builds), and in the checkers' third of every top-level
+run.
 
 Model checking
 --------------
@@ -1568,6 +1674,18 @@ the same build folder and passed (``blocking_spur_ns`` 113,711, ``blocking_trunk
 results given under "Code coverage", "Formal" and "Mutants". No test is listed as failing in
 ``dv/tests/known_issues.txt``, which lists only the coverage miss of the next sections.
 
+That run predates the small build of ``tb_top`` and the two testbench changes under "Run time",
+so no top-level test has been through ``.ci/run`` on the present testbench. Since then all 24 unit
+testbenches, ``model-test`` and ``reg-header`` passed in this tree on seed 1, and so did these
+top-level tests on the present testbench: at full size ``top-smoke``, ``top-registers``,
+``top-latency`` (1,442 ns), ``top-host_pop`` and ``top-timestamps`` (0.621 core cycles), and on
+the small build ``top-qci_1``, ``top-mpacket_flood``, ``top-fit_preempt``, ``top-preempt_corners``,
+``top-blocking`` (113,711 and 1,211 ns, as before) and ``top-frer_replication_1`` (no duplicate and
+no loss). ``top-gate_cases``, ``top-gate_spur``, ``top-fit_verify``, ``top-frer_cases_2``,
+``top-rx_timeout`` and ``top-ptp`` passed on the small build with the new falling edges, before
+the class methods. The other 33 top-level tests and ``make mm-loop`` were not run on the present
+testbench.
+
 ``top-reset_tx_release`` failed in the run before, and the failure was the reference model's. A
 copy on trunk 12 made the model decide a 64-byte frame for trunk 13 shortly after its end, before
 the ``PORT_CTRL`` enable that came inside the frame's 2 us end window, and the model took the
@@ -1903,9 +2021,12 @@ Coverage and CI
   30 CPU minutes. One test was stopped early in that run and run again alone, so about 10 more
   CPU minutes belong to a whole run. For the first 20 minutes of the tests, four leftover
   tests of an earlier, stopped rehearsal still ran on the machine, which lengthened the wall
-  time but not the CPU time. A second build of ``tb_top`` with spurs 0 to 3 and both trunks, on
-  which 24 tests would run, saved about 55 CPU minutes in trial runs and is not part of the tree,
-  because it has not been through a whole run. The checkers' third of the run time and the
-  per-step costs listed under "Run time" are what remains to be won.
+  time but not the CPU time. Since then 29 tests run on a second, small build of ``tb_top``, the
+  falling edges of the line clocks come on core clock edges, and the model calls of the PHY
+  models are compiled once. From the runs of single tests and builds, a whole run is estimated at
+  about 228 CPU minutes, against about 263 for the tree with the small build alone (see "CPU time
+  of a CI run"), so the budget is still missed by about 28. None of these changes has been
+  through a whole ``.ci/run``. What remains is mostly in the 21 full-size tests, the unit
+  testbenches' builds and the checkers' third of every top-level run.
 * ``unit-bqm`` waits for the first init walk after power-up without a bound of its own, unlike the
   walk after a later reset, so a walk that never ends (M25) is caught only by the 20 ms watchdog.
