@@ -228,62 +228,62 @@
     logic [31:0] value;
     int bursts;
     power_on();
-    fdb_static(mac_of(5), 1, 15'h0020);
-    tb_model::strict[5] = 1;
+    fdb_static(mac_of(1), 1, 15'h0002);
+    tb_model::strict[1] = 1;
     wr(ICN_REG_IRQ_ENABLE, 32'h02);
 
-    f = make_frame(mac_of(5), mac_of(12), 64, -1, 0, 0, 16'h88B5, gen);
-    tb_model::expect_frame(5, f);
+    f = make_frame(mac_of(1), mac_of(12), 64, -1, 0, 0, 16'h88B5, gen);
+    tb_model::expect_frame(1, f);
     send(12, f);
-    wait_expected(5, 300.0);
+    wait_expected(1, 300.0);
     drain(1000.0, 40.0);
 
     // Clock stops 30 us into a frame
-    send(12, make_frame(mac_of(5), mac_of(12), 300, -1, 0, 0, 16'h88B5, gen));
-    wait_tx_start(5, 50.0);
+    send(12, make_frame(mac_of(1), mac_of(12), 300, -1, 0, 0, 16'h88B5, gen));
+    wait_tx_start(1, 50.0);
     #30000;
-    agent(5).tx_hold = 1;
-    tb_model::port_event(5, tb_model::EV_TX_CLK_STOP);
+    agent(1).tx_hold = 1;
+    tb_model::port_event(1, tb_model::EV_TX_CLK_STOP);
     #20000;
-    rd(port_reg(5, ICN_REG_PORT_STATUS), value);
-    if (value[1] !== 1'b1) fail($sformatf("PORT_STATUS of spur 5 is %08x with its transmit clock stopped", value));
+    rd(port_reg(1, ICN_REG_PORT_STATUS), value);
+    if (value[1] !== 1'b1) fail($sformatf("PORT_STATUS of spur 1 is %08x with its transmit clock stopped", value));
     rd(ICN_REG_IRQ_STATUS, value);
     if (!value[ICN_IRQ_TX_CUTOFF]) fail("TX_CUTOFF interrupt status not set");
     core_cycles_wait(4);
     if (vif.irq !== 1'b1) fail("irq low with TX_CUTOFF enabled and set");
 
     // Frames for the port while it is down are dropped
-    send(12, make_frame(mac_of(5), mac_of(12), 64, -1, 0, 0, 16'h88B5, gen));
-    send(12, make_frame(mac_of(5), mac_of(12), 64, -1, 1, 0, 16'h88B5, gen));
+    send(12, make_frame(mac_of(1), mac_of(12), 64, -1, 0, 0, 16'h88B5, gen));
+    send(12, make_frame(mac_of(1), mac_of(12), 64, -1, 1, 0, 16'h88B5, gen));
     wait_sent();
     #5000;
-    bursts = agent(5).tx_bursts;
-    agent(5).tx_hold = 0;
-    tb_model::port_event(5, tb_model::EV_TX_CLK_START);
+    bursts = agent(1).tx_bursts;
+    agent(1).tx_hold = 0;
+    tb_model::port_event(1, tb_model::EV_TX_CLK_START);
     #60000;
-    if (agent(5).tx_bursts != bursts + 1)
-      fail($sformatf("spur 5 sent %0d bursts after its clock came back, expected only the end of the cut one",
-                     agent(5).tx_bursts - bursts));
-    else if (!agent(5).egress[$].tx_er && !agent(5).egress[$].abandoned)
+    if (agent(1).tx_bursts != bursts + 1)
+      fail($sformatf("spur 1 sent %0d bursts after its clock came back, expected only the end of the cut one",
+                     agent(1).tx_bursts - bursts));
+    else if (!agent(1).egress[$].tx_er && !agent(1).egress[$].abandoned)
       fail("the cut frame ended without tx_er");
 
-    wr(port_reg(5, ICN_REG_PORT_REENABLE), 32'h2);
+    wr(port_reg(1, ICN_REG_PORT_REENABLE), 32'h2);
     wr(ICN_REG_IRQ_STATUS, 32'h02);
-    rd(port_reg(5, ICN_REG_PORT_STATUS), value);
-    if (value[1] !== 1'b0) fail($sformatf("PORT_STATUS of spur 5 is %08x after re-enable", value));
-    f = make_frame(mac_of(5), mac_of(12), 100, -1, 0, 0, 16'h88B5, gen);
-    tb_model::expect_frame(5, f);
+    rd(port_reg(1, ICN_REG_PORT_STATUS), value);
+    if (value[1] !== 1'b0) fail($sformatf("PORT_STATUS of spur 1 is %08x after re-enable", value));
+    f = make_frame(mac_of(1), mac_of(12), 100, -1, 0, 0, 16'h88B5, gen);
+    tb_model::expect_frame(1, f);
     send(12, f);
-    wait_expected(5, 300.0);
+    wait_expected(1, 300.0);
     drain(1000.0, 40.0);
 
-    wr(port_reg(5, ICN_REG_PORT_REENABLE), 32'h2);
+    wr(port_reg(1, ICN_REG_PORT_REENABLE), 32'h2);
 
-    expect_counter(5, ICN_MIB_TX_CUTOFF, 1);
-    expect_counter(5, ICN_MIB_TX_REENABLE, 1);
-    expect_counter(5, ICN_MIB_TX_FRAMES, 2);
-    expect_counter(5, ICN_MIB_TX_UNDERRUN, 0);
-    expect_drop(5, ICN_RSN_PORT_DOWN, 3);
+    expect_counter(1, ICN_MIB_TX_CUTOFF, 1);
+    expect_counter(1, ICN_MIB_TX_REENABLE, 1);
+    expect_counter(1, ICN_MIB_TX_FRAMES, 2);
+    expect_counter(1, ICN_MIB_TX_UNDERRUN, 0);
+    expect_drop(1, ICN_RSN_PORT_DOWN, 3);
   endtask
 
   // A transmission past TX_MAX_BYTES is cut with tx_er and takes the port down
@@ -292,34 +292,34 @@
     logic [31:0] value;
     int bursts;
     power_on();
-    fdb_static(mac_of(5), 1, 15'h0020);
-    tb_model::strict[5] = 1;
+    fdb_static(mac_of(1), 1, 15'h0002);
+    tb_model::strict[1] = 1;
 
     wr(ICN_REG_TX_MAX_BYTES, 32'd92);
-    f = make_frame(mac_of(5), mac_of(12), 84, -1, 0, 0, 16'h88B5, gen);
-    tb_model::expect_frame(5, f);
+    f = make_frame(mac_of(1), mac_of(12), 84, -1, 0, 0, 16'h88B5, gen);
+    tb_model::expect_frame(1, f);
     send(12, f);
-    wait_expected(5, 300.0);
+    wait_expected(1, 300.0);
 
-    bursts = agent(5).tx_bursts;
-    send(12, make_frame(mac_of(5), mac_of(12), 85, -1, 0, 0, 16'h88B5, gen));
-    repeat (300) if (agent(5).tx_bursts == bursts) #1000;
+    bursts = agent(1).tx_bursts;
+    send(12, make_frame(mac_of(1), mac_of(12), 85, -1, 0, 0, 16'h88B5, gen));
+    repeat (300) if (agent(1).tx_bursts == bursts) #1000;
     #20000;
-    if (agent(5).tx_bursts != bursts + 1 || !agent(5).egress[$].tx_er) fail("85-byte frame past TX_MAX_BYTES of 92 with preamble and SFD not cut with tx_er");
-    rd(port_reg(5, ICN_REG_PORT_STATUS), value);
-    if (value[1] !== 1'b1) fail($sformatf("PORT_STATUS of spur 5 is %08x after TX_MAX_BYTES", value));
-    send(12, make_frame(mac_of(5), mac_of(12), 64, -1, 0, 0, 16'h88B5, gen));
+    if (agent(1).tx_bursts != bursts + 1 || !agent(1).egress[$].tx_er) fail("85-byte frame past TX_MAX_BYTES of 92 with preamble and SFD not cut with tx_er");
+    rd(port_reg(1, ICN_REG_PORT_STATUS), value);
+    if (value[1] !== 1'b1) fail($sformatf("PORT_STATUS of spur 1 is %08x after TX_MAX_BYTES", value));
+    send(12, make_frame(mac_of(1), mac_of(12), 64, -1, 0, 0, 16'h88B5, gen));
     #20000;
     wr(ICN_REG_TX_MAX_BYTES, 32'h640);
-    wr(port_reg(5, ICN_REG_PORT_REENABLE), 32'h2);
-    f = make_frame(mac_of(5), mac_of(12), 300, -1, 0, 0, 16'h88B5, gen);
-    tb_model::expect_frame(5, f);
+    wr(port_reg(1, ICN_REG_PORT_REENABLE), 32'h2);
+    f = make_frame(mac_of(1), mac_of(12), 300, -1, 0, 0, 16'h88B5, gen);
+    tb_model::expect_frame(1, f);
     send(12, f);
-    wait_expected(5, 400.0);
+    wait_expected(1, 400.0);
     drain(1000.0, 60.0);
 
-    expect_counter(5, ICN_MIB_TX_CUTOFF, 1);
-    expect_counter(5, ICN_MIB_TX_REENABLE, 1);
-    expect_counter(5, ICN_MIB_TX_FRAMES, 2);
-    expect_drop(5, ICN_RSN_PORT_DOWN, 2);
+    expect_counter(1, ICN_MIB_TX_CUTOFF, 1);
+    expect_counter(1, ICN_MIB_TX_REENABLE, 1);
+    expect_counter(1, ICN_MIB_TX_FRAMES, 2);
+    expect_drop(1, ICN_RSN_PORT_DOWN, 2);
   endtask

@@ -217,40 +217,40 @@
   task test_reset_port();
     power_on();
     fdb_static(SINK_A, 1, 15'h1000);
-    fdb_static(mac_of(4), 1, 15'h0010);
-    fdb_static(mac_of(6), 1, 15'h0040);
+    fdb_static(mac_of(1), 1, 15'h0002);
+    fdb_static(mac_of(3), 1, 15'h0008);
     fdb_static(mac_of(13, 0), 1, 15'h2000);
     fdb_static(mac_of(12, 0), 1, 15'h1000);
 
-    // Spur 4 loaded both ways, both its resets together
+    // Spur 1 loaded both ways, both its resets together
     fork
-      stream(12, mac_of(4), 12, 100, 500.0);
-      stream(4, SINK_A, 6, 80, 5000.0);
+      stream(12, mac_of(1), 12, 100, 500.0);
+      stream(1, SINK_A, 6, 80, 5000.0);
       begin
         #150000;
-        line_reset(4, 0, 1);
-        line_reset(4, 1, 1);
+        line_reset(1, 0, 1);
+        line_reset(1, 1, 1);
         #10000;
-        line_reset(4, 0, 0);
-        line_reset(4, 1, 0);
+        line_reset(1, 0, 0);
+        line_reset(1, 1, 0);
       end
     join
-    stream(12, mac_of(4), 2, 64, 500.0);
+    stream(12, mac_of(1), 2, 64, 500.0);
 
     // Transmit disabled with a full queue, then enabled again
-    stream(12, mac_of(6), 8, 100, 300.0);
+    stream(12, mac_of(3), 8, 100, 300.0);
     #150000;
-    wr(port_reg(6, ICN_REG_PORT_CTRL), 32'h1);
-    stream(12, mac_of(6), 2, 64, 300.0);
+    wr(port_reg(3, ICN_REG_PORT_CTRL), 32'h1);
+    stream(12, mac_of(3), 2, 64, 300.0);
     #40000;
-    wr(port_reg(6, ICN_REG_PORT_CTRL), 32'h3);
+    wr(port_reg(3, ICN_REG_PORT_CTRL), 32'h3);
     begin
-      octets_t f = make_frame(mac_of(6), mac_of(12, 2), 64, -1, 0, 0, 16'h88B5, gen);
-      tb_model::expect_frame(6, f);
+      octets_t f = make_frame(mac_of(3), mac_of(12, 2), 64, -1, 0, 0, 16'h88B5, gen);
+      tb_model::expect_frame(3, f);
       send(12, f);
-      wait_expected(6, 500.0);
+      wait_expected(3, 500.0);
     end
-    stream(12, mac_of(6), 2, 64, 300.0);
+    stream(12, mac_of(3), 2, 64, 300.0);
 
     // Trunk 13 loaded both ways, both its resets together
     fork
@@ -267,9 +267,9 @@
     join
     drain(3000.0, 100.0);
 
-    // Transmit enable brings spur 6 back without a re-enable
-    expect_counter(6, ICN_MIB_TX_REENABLE, 0);
-    expect_counter(6, ICN_MIB_TX_CUTOFF, 0);
+    // Transmit enable brings spur 3 back without a re-enable
+    expect_counter(3, ICN_MIB_TX_REENABLE, 0);
+    expect_counter(3, ICN_MIB_TX_CUTOFF, 0);
   endtask
 
   // Trunk transmit reset released just before a frame is forwarded to the trunk

@@ -617,31 +617,31 @@
     for (int p = 0; p < NUM_PORTS; p++) tb_model::strict[p] = 1;
 
     for (int i = 0; i < 3; i++) begin
-      frames[i] = make_frame(TRAP_DA, mac_of(4 + i), 64 + 37 * i, -1, 0, 0, 16'h88CC, gen);
+      frames[i] = make_frame(TRAP_DA, mac_of(i), 64 + 37 * i, -1, 0, 0, 16'h88CC, gen);
       tb_model::expect_frame(HOST_PORT, frames[i]);
-      send_and_settle(4 + i, frames[i]);
+      send_and_settle(i, frames[i]);
     end
 
     // The model has no pop, so a popped frame is reported to it whole once its words matched
-    host_wait_ready(64, 4, ready);
+    host_wait_ready(64, 0, ready);
     host_read_words(frames[0], 5);
     wr(host_reg(ICN_REG_HOST_RX_POP), 32'd1);
-    tb_model::host_rx(frames[0], 4);
+    tb_model::host_rx(frames[0], 0);
 
-    host_wait_ready(101, 5, ready);
+    host_wait_ready(101, 1, ready);
     if (ready) begin
       host_read_words(frames[1], 26);
       rd(host_reg(ICN_REG_HOST_RX_DATA), value);
       if (value != 0) fail($sformatf("HOST_RX_DATA past the end reads %08x", value));
-      tb_model::host_rx(frames[1], 5);
+      tb_model::host_rx(frames[1], 1);
     end
     wr(host_reg(ICN_REG_HOST_RX_POP), 32'd1);
 
     // Pop after one word, then pops with nothing ready are ignored
-    host_wait_ready(138, 6, ready);
+    host_wait_ready(138, 2, ready);
     host_read_words(frames[2], 1);
     wr(host_reg(ICN_REG_HOST_RX_POP), 32'd1);
-    tb_model::host_rx(frames[2], 6);
+    tb_model::host_rx(frames[2], 2);
     #2000;
     rd(host_reg(ICN_REG_HOST_RX_STATUS), value);
     if (value != 0) fail($sformatf("HOST_RX_STATUS reads %08x with no frame queued", value));
@@ -651,13 +651,13 @@
     if (value != 0) fail($sformatf("HOST_RX_STATUS reads %08x after pops with no frame", value));
 
     // The next frame is untouched by the ignored pops
-    frames[3] = make_frame(TRAP_DA, mac_of(7), 77, -1, 0, 0, 16'h88CC, gen);
+    frames[3] = make_frame(TRAP_DA, mac_of(3), 77, -1, 0, 0, 16'h88CC, gen);
     tb_model::expect_frame(HOST_PORT, frames[3]);
-    send_and_settle(7, frames[3]);
-    host_wait_ready(77, 7, ready);
+    send_and_settle(3, frames[3]);
+    host_wait_ready(77, 3, ready);
     if (ready) begin
       host_read_words(frames[3], 20);
-      tb_model::host_rx(frames[3], 7);
+      tb_model::host_rx(frames[3], 3);
     end
     wr(host_reg(ICN_REG_HOST_RX_POP), 32'd1);
     rd(host_reg(ICN_REG_HOST_RX_STATUS), value);
