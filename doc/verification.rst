@@ -858,23 +858,26 @@ removal port of ``top-frer_cases_2`` (spurs 5 and 4, now 2 and 3), the verify ca
 to 3) and the express source of ``top-preempt_resets`` (spur 4, now 0). ``top-preempt_random_N``
 links and loads the line ports of its build, at full size all 14 as before.
 
-Five more tests moved later. ``top-fit_verify`` and ``top-fit_preempt`` use the trunks alone.
+Nine more tests moved later. ``top-fit_verify`` and ``top-fit_preempt`` use the trunks alone.
 ``top-mpacket_flood`` floods the trunks, which both builds have, and its spur traffic now comes
 from the spurs of its build. That traffic adds a few percent at most to the counter events of the
 flood, and every counter word of all 15 ports is still checked for one model value. On seed 1 it
 scored 231 copies on the small build against 431 at full size. ``top-gate_cases`` and
 ``top-gate_spur`` drive spur 0 and both trunks only, and their walk of the gate registers after
 reset now covers the ports of their build. The same walk over all 15 ports was added to
-``top-registers``, which runs at full size, so no port's reset state goes unchecked.
+``top-registers``, which runs at full size, so no port's reset state goes unchecked. The short
+tests whose spurs were freely chosen moved as well, with their traffic on spurs 0 to 3 and their
+checks unchanged: ``top-host_pop`` (spurs 4 to 7, now 0 to 3), ``top-tx_watchdog`` and
+``top-tx_max_bytes`` (spur 5, now 1) and ``top-reset_port`` (spurs 4 and 6, now 1 and 3).
 
-The 29 tests on the small build are ``top-frer_replication_1``, ``top-blocking``,
+The 33 tests on the small build are ``top-frer_replication_1``, ``top-blocking``,
 ``top-frer_cases_4``, ``top-stream_id``, ``top-preempt_random_2``, ``top-preempt_random_3``,
 ``top-frer_cases_3``, ``top-gates``, ``top-gate_cases``, ``top-gate_spur``,
 ``top-mpacket_flood``, ``top-qci_3``, ``top-frer_cases_1``, ``top-qci_2``, ``top-cbs``,
 ``top-preempt_errors``, ``top-preempt_corners``, ``top-frer_cases_2``, ``top-qci_1``,
-``top-fit_verify``, ``top-reset_tx_release``, ``top-preempt_resets``, ``top-errors_rx``,
-``top-jabber``, ``top-rx_timeout``, ``top-reset_lines``, ``top-cell_drain``, ``top-fit_preempt``
-and ``top-ptp``.
+``top-fit_verify``, ``top-reset_tx_release``, ``top-preempt_resets``, ``top-host_pop``,
+``top-errors_rx``, ``top-jabber``, ``top-rx_timeout``, ``top-tx_watchdog``, ``top-tx_max_bytes``,
+``top-reset_lines``, ``top-reset_port``, ``top-cell_drain``, ``top-fit_preempt`` and ``top-ptp``.
 
 The tests that stay at full size are these, each with its reason:
 
@@ -895,19 +898,14 @@ Test                        Reason for the full-size build
 ``top-latency``             measures the latency target on spur 4
 ``top-aging``               a frame from every port, stations on spurs 5, 10 and 11
 ``top-host``                broadcasts from spurs 5 to 7 to all ports
-``top-host_pop``            frames from spurs 4 to 7
-``top-tx_watchdog``         spur 5
-``top-tx_max_bytes``        spur 5
-``top-reset_port``          spurs 4 and 6
 ``top-reset_core``          traffic from spur 9 across the core reset
 ``top-desc_flood``          a broadcast flood to every port
 ``top-short_frame``         traffic from every spur
 ``top-bad_sa``              a flood to every port and a frame from spur 9
 ==========================  ==================================================================
 
-The spurs of ``top-latency``, ``top-host_pop``, ``top-tx_watchdog``, ``top-tx_max_bytes`` and
-``top-reset_port`` look freely chosen as well, but these tests are short and were left at full
-size.
+The spur of ``top-latency`` looks freely chosen as well, but the test measures the latency
+target, which stays on the build and spur of its results.
 
 The measured targets keep their tests: ``top-blocking`` and ``top-frer_replication_1`` measure
 on the small build, and ``top-latency`` and ``top-timestamps`` at full size. On seed 1
@@ -963,13 +961,14 @@ The 24 tests take 3,799 s of CPU time on the small build against 7,090 s at full
 less, and the small build adds 10 minutes once per run, so ``make test`` saves about 44 minutes of
 CPU time.
 
-The five tests that moved later were measured on the small build with the new falling edges and
-before the class methods (see above), on seed 1 at a load average of 15 to 24, two at a time with
-``make test``'s runner. ``top-mpacket_flood`` was measured at full size as well. The other
-full-size figures are estimates from the simulated time at 7.0 us per CPU second, the mean speed of
-the four full-size runs made before the change at that load. All five pass on the small build. On
-the build with both changes ``top-mpacket_flood`` took 207 s and ``top-fit_preempt`` 9 s, and
-``top-preempt_corners`` (2.54 ms, 178 s) passed as well.
+The nine tests that moved later were measured on seed 1 at a load average of 14 to 24, two or
+three at a time with ``make test``'s runner. The first five in the table ran on the small build
+with the new falling edges and before the class methods (see above), the last four on the build
+with both changes. ``top-mpacket_flood`` and the last four were measured at full size as well, on
+the build before both changes. The other full-size figures are estimates from the simulated time
+at 7.0 us per CPU second, the mean speed of the four full-size runs made before the change at that
+load. All nine pass on the small build. On the build with both changes ``top-mpacket_flood`` took
+207 s and ``top-fit_preempt`` 9 s, and ``top-preempt_corners`` (2.54 ms, 178 s) passed as well.
 
 =====================  =========  ===================  ===============
 Run                    Simulated  CPU time, full size  CPU time, small
@@ -979,9 +978,13 @@ Run                    Simulated  CPU time, full size  CPU time, small
 ``top-mpacket_flood``  2.87 ms    447 s (2.90 ms)      220 s
 ``top-fit_verify``     0.98 ms    140 s (estimate)     72 s
 ``top-fit_preempt``    0.13 ms    18 s (estimate)      10 s
+``top-reset_port``     1.22 ms    174 s                88 s
+``top-tx_max_bytes``   0.51 ms    73 s                 36 s
+``top-host_pop``       0.43 ms    58 s                 30 s
+``top-tx_watchdog``    0.35 ms    47 s                 24 s
 =====================  =========  ===================  ===============
 
-The five take 784 s on the small build against about 1,540 s at full size, 12.6 minutes less.
+The nine take 962 s on the small build against about 1,890 s at full size, 15.5 minutes less.
 
 CPU time of a CI run
 ~~~~~~~~~~~~~~~~~~~~
@@ -995,15 +998,15 @@ minutes, built from these parts:
 * The lint, elaboration, builds and unit testbenches were measured in this tree, the unit
   testbenches once with ``make test``'s runner at one job (load average 2 to 20). ``unit-merge``
   takes 7.9 of their 26.6 minutes, and their builds take 17.1.
-* The 24 tests of the small build are those of the first table above, the five later ones those
+* The 24 tests of the small build are those of the first table above, the nine later ones those
   of the second.
 * The full-size tests were not all run. Their figure before is the last rehearsal's 278 minutes
-  (including about 10 for the test that was run again alone) less the lint, elaboration, full-size build and unit
-  testbenches measured here and the 24 small-build tests at full size (118.2 minutes). The five
-  tests that moved take 25.7 of those minutes at full size.
+  (including about 10 for the test that was run again alone) less the lint, elaboration,
+  full-size build and unit testbenches measured here and the 24 small-build tests at full size
+  (118.2 minutes). The nine tests that moved later take 31.6 of those minutes at full size.
 * Every top-level test is taken as 7 % faster after the falling edges and the class methods,
-  the mean of the three full-size runs measured side by side. The five later tests are already
-  counted with the falling edges, so they get only 3 %.
+  the mean of the three full-size runs measured side by side. The five later tests measured with
+  the falling edges get only 3 %, and the four measured with both changes get none.
 
 ==================================================================  ======  =====  =====================
 Part of ``.ci/run``                                                 Before  After  Source
@@ -1012,15 +1015,15 @@ Part of ``.ci/run``                                                 Before  Afte
 build of ``tb_top`` at full size                                    17.0    10.3   measured
 build of the small ``tb_top``                                       9.7     5.4    measured
 unit testbenches with their builds, ``model-test``, ``reg-header``  26.6    26.6   measured once
-top-level tests on the small build (24 before, 29 after)            63.3    71.6   measured, scaled
-top-level tests at full size (26 before, 21 after)                  114.6   82.7   derived, scaled
+top-level tests on the small build (24 before, 33 after)            63.3    74.5   measured, scaled
+top-level tests at full size (26 before, 17 after)                  114.6   77.2   derived, scaled
 ``make coverage``, ``make formal`` and ``make mutants``             30      30     last rehearsal
-whole run                                                           263     228    estimate
+whole run                                                           263     226    estimate
 ==================================================================  ======  =====  =====================
 
-The estimate leaves the run about 28 minutes of CPU time over its budget. On a machine with two
+The estimate leaves the run about 26 minutes of CPU time over its budget. On a machine with two
 cores that is nearly two hours, at the limit of the CI run, and the wall time on 8 cores was not
-measured. What remains is mostly in the 21 full-size tests (about 83 minutes) and the unit
+measured. What remains is mostly in the 17 full-size tests (about 77 minutes) and the unit
 testbenches (27 minutes, two thirds of it builds), and in the checkers' third of every top-level
 run.
 
@@ -1680,10 +1683,11 @@ testbenches, ``model-test`` and ``reg-header`` passed in this tree on seed 1, an
 top-level tests on the present testbench: at full size ``top-smoke``, ``top-registers``,
 ``top-latency`` (1,442 ns), ``top-host_pop`` and ``top-timestamps`` (0.621 core cycles), and on
 the small build ``top-qci_1``, ``top-mpacket_flood``, ``top-fit_preempt``, ``top-preempt_corners``,
-``top-blocking`` (113,711 and 1,211 ns, as before) and ``top-frer_replication_1`` (no duplicate and
-no loss). ``top-gate_cases``, ``top-gate_spur``, ``top-fit_verify``, ``top-frer_cases_2``,
+``top-blocking`` (113,711 and 1,211 ns, as before), ``top-frer_replication_1`` (no duplicate and
+no loss), ``top-host_pop``, ``top-tx_watchdog``, ``top-tx_max_bytes`` and ``top-reset_port``.
+``top-gate_cases``, ``top-gate_spur``, ``top-fit_verify``, ``top-frer_cases_2``,
 ``top-rx_timeout`` and ``top-ptp`` passed on the small build with the new falling edges, before
-the class methods. The other 33 top-level tests and ``make mm-loop`` were not run on the present
+the class methods. The other 30 top-level tests and ``make mm-loop`` were not run on the present
 testbench.
 
 ``top-reset_tx_release`` failed in the run before, and the failure was the reference model's. A
@@ -2021,12 +2025,12 @@ Coverage and CI
   30 CPU minutes. One test was stopped early in that run and run again alone, so about 10 more
   CPU minutes belong to a whole run. For the first 20 minutes of the tests, four leftover
   tests of an earlier, stopped rehearsal still ran on the machine, which lengthened the wall
-  time but not the CPU time. Since then 29 tests run on a second, small build of ``tb_top``, the
+  time but not the CPU time. Since then 33 tests run on a second, small build of ``tb_top``, the
   falling edges of the line clocks come on core clock edges, and the model calls of the PHY
   models are compiled once. From the runs of single tests and builds, a whole run is estimated at
-  about 228 CPU minutes, against about 263 for the tree with the small build alone (see "CPU time
-  of a CI run"), so the budget is still missed by about 28. None of these changes has been
-  through a whole ``.ci/run``. What remains is mostly in the 21 full-size tests, the unit
+  about 226 CPU minutes, against about 263 for the tree with the small build alone (see "CPU time
+  of a CI run"), so the budget is still missed by about 26. None of these changes has been
+  through a whole ``.ci/run``. What remains is mostly in the 17 full-size tests, the unit
   testbenches' builds and the checkers' third of every top-level run.
 * ``unit-bqm`` waits for the first init walk after power-up without a bound of its own, unlike the
   walk after a later reset, so a walk that never ends (M25) is caught only by the 20 ms watchdog.

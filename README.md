@@ -73,7 +73,7 @@ found by reading that no test drives yet, are listed in `doc/verification.rst`.
 | RTL lines hit, unit testbenches and, for the one file only `tb_top` builds with points, the top-level tests | 90 % | 99.1 % (5,914 of 5,965); 6 files, the top level among them, hold only instances and continuous assignments and have no line points | `make coverage` |
 | RTL branches taken, the same runs | 90 % | 98.1 % (2,801 of 2,856) | `make coverage` |
 | Cover points of the test plan hit, every unit and top-level test | all 49 | 49 of 49 | `make coverage` |
-| CI run, `.ci/run` from a clean clone with an empty HOME on 8 cores | about 30 minutes, and about 200 minutes of CPU time | missed: estimated at 228 minutes of CPU time (lint and elab 1.6, `tb_top` builds 15.7, unit testbenches 26.6, top-level tests 154, coverage, formal and mutants 30), with 29 top-level tests on the small build, line clocks that fall on core clock edges and model calls compiled once. `.ci/run` was not run as a whole after these changes, and its wall time was not measured. The last run, made before them, took 68 minutes and about 308 minutes of CPU time on a shared machine, 10 of them for a test that was stopped by mistake and run again alone | `.ci/run` for the last run; `make build-top`, `make build-top-small`, `make top-NAME` and the test runner's CPU times for the estimate, see the verification plan |
+| CI run, `.ci/run` from a clean clone with an empty HOME on 8 cores | about 30 minutes, and about 200 minutes of CPU time | missed: estimated at 226 minutes of CPU time (lint and elab 1.6, `tb_top` builds 15.7, unit testbenches 26.6, top-level tests 152, coverage, formal and mutants 30), with 33 top-level tests on the small build, line clocks that fall on core clock edges and model calls compiled once. `.ci/run` was not run as a whole after these changes, and its wall time was not measured. The last run, made before them, took 68 minutes and about 308 minutes of CPU time on a shared machine, 10 of them for a test that was stopped by mistake and run again alone | `.ci/run` for the last run; `make build-top`, `make build-top-small`, `make top-NAME` and the test runner's CPU times for the estimate, see the verification plan |
 | Core clock, worst setup slack of each of 14 core units synthesized alone at the slow corner (ideal clock, no placement, 30 % of the cycle outside the unit's ports) | 400 MHz | met by every unit: worst +0.40 ns (`icn_fe`, port to port), worst register to register +1.22 ns (`icn_time`); see the synthesis README | `make synth-units` |
 | Core clock, worst setup slack at the slow corner after full-size synthesis, before placement (ideal clocks, fanout trees of `BUFx4` above 24 loads) | 400 MHz | met: +1.34 ns, no failing endpoint; worst path from one writer's end-event slot pointer to another writer's slots, 25 cells | `make synth` |
 | Cells after full-size synthesis | none stated | 1,375,535 (209,832 of them flops), 336,888 um2 with the macros; per unit in the synthesis README | `make synth` |
