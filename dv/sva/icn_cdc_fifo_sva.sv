@@ -23,19 +23,22 @@ module icn_cdc_fifo_sva #(
     input logic [    2:0] wr_state_q,
     input logic [    2:0] wr_state_next,
     input logic           wr_assert_q,
-    input logic           wr_token_q,
+    input logic           wr_release_q,
+    input logic [    1:0] wr_phase_q,
+    input logic [    1:0] wr_pongs_q,
     input logic [PTR_W:0] wr_ptr_bin_q,
     input logic [PTR_W:0] wr_ptr_gray_q,
     input logic [    1:0] wr_rd_state_sync,
-    input logic           wr_rd_token_sync,
+    input logic [    1:0] wr_rd_echo_sync,
     input logic [PTR_W:0] wr_rd_gray_sync,
     input logic [PTR_W:0] wr_fill,
     input logic [    1:0] rd_state_q,
     input logic [PTR_W:0] rd_ptr_bin_q,
     input logic [PTR_W:0] rd_ptr_gray_q,
-    input logic           rd_token_q,
+    input logic [    1:0] rd_echo_q,
     input logic           rd_wr_assert_sync,
-    input logic           rd_wr_token_sync,
+    input logic           rd_wr_release_sync,
+    input logic [    1:0] rd_wr_phase_sync,
     input logic [PTR_W:0] rd_wr_gray_sync,
     input logic [PTR_W:0] rd_fill,
     input logic           wr_vis_valid,
@@ -66,8 +69,8 @@ module icn_cdc_fifo_sva #(
   wire wr_push = wr_en && !wr_full;
   wire rd_pop = rd_en && !rd_empty;
   wire wr_leaving = (wr_state_q == WR_RELEASE) && (wr_state_next == WR_RUN);
-  wire rd_leaving = (rd_state_q == RD_ACK) && !rd_wr_assert_sync && !rd_flush &&
-      (rd_wr_token_sync == rd_token_q) && (rd_wr_gray_sync == '0);
+  wire rd_leaving = (rd_state_q == RD_ACK) && !rd_wr_assert_sync && rd_wr_release_sync &&
+      !rd_flush && (rd_wr_phase_sync == rd_echo_q) && (rd_wr_gray_sync == '0);
 
   // Write half
   wr_in_reset_on_raw_reset :
@@ -86,13 +89,19 @@ module icn_cdc_fifo_sva #(
   assert property (@(posedge wr_clk) disable iff (!wr_started)
       wr_assert_q == (wr_state_q != WR_RELEASE && wr_state_q != WR_RUN));
 
-  // the token moves only as the settle step ends, and only an acknowledge of it releases
-  wr_token_moves_after_settle :
+  wr_release_follows_state :
+  assert property (@(posedge wr_clk) disable iff (!wr_started)
+      wr_release_q == (wr_state_q == WR_RELEASE));
+
+  // the phase moves only as the settle step ends, and never to the echo it was picked against
+  wr_phase_moves_after_settle :
   assert property (@(posedge wr_clk) disable iff (!wr_started || !wr_rst_sync_n) $changed(
-      wr_token_q
+      wr_phase_q
   ) |-> $past(
       wr_state_q
-  ) == WR_SETTLE && wr_state_q == WR_ACK);
+  ) == WR_SETTLE && wr_state_q == WR_ACK && wr_phase_q != $past(
+      wr_rd_echo_sync
+  ));
 
   wr_release_after_ack :
   assert property (@(posedge wr_clk) disable iff (!wr_started || !wr_rst_sync_n)
@@ -103,12 +112,14 @@ module icn_cdc_fifo_sva #(
   ) == WR_ACK && $past(
       wr_rd_state_sync
   ) == RD_ACK && $past(
-      wr_rd_token_sync
-  ) == wr_token_q);
+      wr_rd_echo_sync
+  ) == wr_phase_q && $past(
+      wr_pongs_q
+  ) == 2'd2);
 
   wr_no_push_when_full :
   assert property (@(posedge wr_clk) disable iff (!wr_started || !wr_rst_n)
-      !wr_push && wr_state_q != WR_RELEASE |=> $stable(
+      !wr_push && wr_state_next != WR_RELEASE |=> $stable(
       wr_ptr_bin_q
   ));
 
@@ -127,7 +138,7 @@ module icn_cdc_fifo_sva #(
 
   wr_gray_one_bit :
   assert property (@(posedge wr_clk) disable iff (!wr_started || !wr_rst_n)
-      wr_state_q != WR_RELEASE |=> $countones(
+      wr_state_next != WR_RELEASE |=> $countones(
       wr_ptr_gray_q ^ $past(wr_ptr_gray_q)
   ) <= 1);
 
@@ -151,23 +162,29 @@ module icn_cdc_fifo_sva #(
   rd_empty_in_reset :
   assert property (@(posedge rd_clk) disable iff (!rd_started || !rd_rst_n) rd_in_reset |-> rd_empty && (rd_level == '0));
 
-  // the state and token move one bit at a time, so the write half never samples a code the
-  // read half was not in, apart from a token taken as a request starts
+  // the state moves one bit at a time and apart from a reset the echo never moves with it,
+  // except for a phase taken as a request starts
   rd_state_gray :
   assert property (@(posedge rd_clk) disable iff (!rd_started || !rd_rst_sync_n) $past(
       rd_rst_sync_n
   ) && !($past(
       rd_state_q
   ) == RD_RUN && rd_state_q == RD_REQ) |-> $countones(
-      {rd_state_q, rd_token_q} ^ $past({rd_state_q, rd_token_q})
-  ) <= 1);
+      rd_state_q ^ $past(rd_state_q)
+  ) <= 1 && ($stable(
+      rd_state_q
+  ) || $stable(
+      rd_echo_q
+  )));
 
-  // a token is taken only from an assert in force
-  rd_token_under_assert :
+  // a phase is taken only from an assert in force
+  rd_echo_under_assert :
   assert property (@(posedge rd_clk) disable iff (!rd_started || !rd_rst_sync_n) $changed(
-      rd_token_q
+      rd_echo_q
   ) |-> $past(
       rd_wr_assert_sync
+  ) && rd_echo_q == $past(
+      rd_wr_phase_sync
   ));
 
   rd_no_pop_when_empty :
@@ -228,44 +245,47 @@ bind icn_cdc_fifo icn_cdc_fifo_sva #(
     .WIDTH(WIDTH),
     .PTR_W(PTR_W)
 ) u_icn_cdc_fifo_sva (
-    .wr_clk           (wr_clk),
-    .wr_rst_n         (wr_rst_n),
-    .wr_rst_sync_n    (wr_rst_sync_n),
-    .wr_flush         (wr_flush),
-    .wr_en            (wr_en),
-    .wr_full          (wr_full),
-    .wr_level         (wr_level),
-    .wr_in_reset      (wr_in_reset),
-    .rd_clk           (rd_clk),
-    .rd_rst_n         (rd_rst_n),
-    .rd_rst_sync_n    (rd_rst_sync_n),
-    .rd_flush         (rd_flush),
-    .rd_en            (rd_en),
-    .rd_empty         (rd_empty),
-    .rd_level         (rd_level),
-    .rd_in_reset      (rd_in_reset),
-    .wr_state_q       (wr_state_q),
-    .wr_state_next    (wr_state_next),
-    .wr_assert_q      (wr_assert_q),
-    .wr_token_q       (wr_token_q),
-    .wr_ptr_bin_q     (wr_ptr_bin_q),
-    .wr_ptr_gray_q    (wr_ptr_gray_q),
-    .wr_rd_state_sync (wr_rd_state_sync),
-    .wr_rd_token_sync (wr_rd_token_sync),
-    .wr_rd_gray_sync  (wr_rd_gray_sync),
-    .wr_fill          (wr_fill),
-    .rd_state_q       (rd_state_q),
-    .rd_ptr_bin_q     (rd_ptr_bin_q),
-    .rd_ptr_gray_q    (rd_ptr_gray_q),
-    .rd_token_q       (rd_token_q),
-    .rd_wr_assert_sync(rd_wr_assert_sync),
-    .rd_wr_token_sync (rd_wr_token_sync),
-    .rd_wr_gray_sync  (rd_wr_gray_sync),
-    .rd_fill          (rd_fill),
-    .wr_vis_valid     (wr_vis_valid),
-    .wr_vis_ptr       (wr_vis_ptr),
-    .rd_vis_valid     (rd_vis_valid),
-    .rd_vis_ptr       (rd_vis_ptr)
+    .wr_clk            (wr_clk),
+    .wr_rst_n          (wr_rst_n),
+    .wr_rst_sync_n     (wr_rst_sync_n),
+    .wr_flush          (wr_flush),
+    .wr_en             (wr_en),
+    .wr_full           (wr_full),
+    .wr_level          (wr_level),
+    .wr_in_reset       (wr_in_reset),
+    .rd_clk            (rd_clk),
+    .rd_rst_n          (rd_rst_n),
+    .rd_rst_sync_n     (rd_rst_sync_n),
+    .rd_flush          (rd_flush),
+    .rd_en             (rd_en),
+    .rd_empty          (rd_empty),
+    .rd_level          (rd_level),
+    .rd_in_reset       (rd_in_reset),
+    .wr_state_q        (wr_state_q),
+    .wr_state_next     (wr_state_next),
+    .wr_assert_q       (wr_assert_q),
+    .wr_release_q      (wr_release_q),
+    .wr_phase_q        (wr_phase_q),
+    .wr_pongs_q        (wr_pongs_q),
+    .wr_ptr_bin_q      (wr_ptr_bin_q),
+    .wr_ptr_gray_q     (wr_ptr_gray_q),
+    .wr_rd_state_sync  (wr_rd_state_sync),
+    .wr_rd_echo_sync   (wr_rd_echo_sync),
+    .wr_rd_gray_sync   (wr_rd_gray_sync),
+    .wr_fill           (wr_fill),
+    .rd_state_q        (rd_state_q),
+    .rd_ptr_bin_q      (rd_ptr_bin_q),
+    .rd_ptr_gray_q     (rd_ptr_gray_q),
+    .rd_echo_q         (rd_echo_q),
+    .rd_wr_assert_sync (rd_wr_assert_sync),
+    .rd_wr_release_sync(rd_wr_release_sync),
+    .rd_wr_phase_sync  (rd_wr_phase_sync),
+    .rd_wr_gray_sync   (rd_wr_gray_sync),
+    .rd_fill           (rd_fill),
+    .wr_vis_valid      (wr_vis_valid),
+    .wr_vis_ptr        (wr_vis_ptr),
+    .rd_vis_valid      (rd_vis_valid),
+    .rd_vis_ptr        (rd_vis_ptr)
 );
 
 // Test plan cover points
@@ -317,7 +337,10 @@ module icn_cdc_fifo_order_sva #(
     input logic [WIDTH-1:0] wr_data,
     input logic             wr_full,
     input logic             wr_in_reset,
+    input logic             wr_rst_n,
+    input logic             wr_flush,
     input logic             rd_clk,
+    input logic             rd_rst_n,
     input logic             rd_en,
     input logic [WIDTH-1:0] rd_data,
     input logic             rd_empty,
@@ -326,23 +349,24 @@ module icn_cdc_fifo_order_sva #(
     input logic [      2:0] wr_state_next,
     input logic [  PTR_W:0] wr_ptr_bin_q,
     input logic [  PTR_W:0] wr_ptr_gray_q,
-    input logic [      1:0] wr_rd_state_sync,
-    input logic [      1:0] wr_rd_state_stage,
-    input logic [  PTR_W:0] wr_rd_gray_sync,
-    input logic [  PTR_W:0] wr_rd_gray_stage,
     input logic [      1:0] rd_state_q,
     input logic [  PTR_W:0] rd_ptr_bin_q,
     input logic [  PTR_W:0] rd_ptr_gray_q,
-    input logic             rd_token_q,
+    input logic [      1:0] rd_echo_q,
     input logic             rd_wr_assert_sync,
-    input logic             rd_wr_token_sync,
+    input logic             rd_wr_release_sync,
+    input logic [      1:0] rd_wr_phase_sync,
     input logic             rd_flush,
-    input logic [  PTR_W:0] rd_wr_gray_sync,
-    input logic [  PTR_W:0] rd_wr_gray_stage
+    input logic [  PTR_W:0] rd_wr_gray_sync
 );
 
   localparam int DEPTH = 1 << PTR_W;
   localparam int RING = 4 * DEPTH;
+
+  // Edges of each clock after the last reset or flush by which both halves run again. The proof
+  // bounds rounds of one edge of each clock; here the synchronizer model can resolve a bit one
+  // edge late, so we allow more.
+  localparam int PROGRESS_EDGES = 40;
 
   localparam logic [2:0] WR_RELEASE = 3'd3;
   localparam logic [2:0] WR_RUN = 3'd4;
@@ -352,8 +376,8 @@ module icn_cdc_fifo_order_sva #(
   wire pop = rd_en && !rd_empty;
   wire overlap = wr_in_reset && rd_in_reset;
   wire wr_leaving = (wr_state_q == WR_RELEASE) && (wr_state_next == WR_RUN);
-  wire rd_leaving = (rd_state_q == RD_ACK) && !rd_wr_assert_sync && !rd_flush &&
-                    (rd_wr_token_sync == rd_token_q) && (rd_wr_gray_sync == '0);
+  wire rd_leaving = (rd_state_q == RD_ACK) && !rd_wr_assert_sync && rd_wr_release_sync &&
+                    !rd_flush && (rd_wr_phase_sync == rd_echo_q) && (rd_wr_gray_sync == '0);
 
   // Scoreboard of the entries pushed since both halves were last in reset together. Each
   // counter has one writer, and an overlap drops what is still queued.
@@ -422,18 +446,37 @@ module icn_cdc_fifo_order_sva #(
   assert property (@(posedge rd_clk) disable iff (!live)
       rd_leaving |=> rd_ptr_bin_q == '0 && rd_ptr_gray_q == '0);
 
-  // Neither half can move again without a reset or flush. The read half waits in RD_ACK for a
-  // write pointer of zero, and every stage on its way holds one that is not zero. The write half
-  // runs, sees RD_ACK and a read pointer of zero in both stages of its synchronizers, so it can
-  // fill the FIFO but never bring its pointer back to zero.
-  wire stall_rd = rd_state_q == RD_ACK && rd_ptr_gray_q == '0 && rd_wr_gray_sync != '0 &&
-                  rd_wr_gray_stage != '0;
+  // Both halves run again once each clock has had PROGRESS_EDGES edges without a reset or flush
+  int causes = 0;
+  int wr_cause_seen = 0;
+  int rd_cause_seen = 0;
+  int wr_edges = 0;
+  int rd_edges = 0;
 
-  a_cdc_no_stall :
+  always @(negedge wr_rst_n or negedge rd_rst_n or posedge wr_flush or posedge rd_flush) causes++;
+
+  always @(posedge wr_clk) begin
+    if (!wr_rst_n || !rd_rst_n || wr_flush || rd_flush || wr_cause_seen != causes) begin
+      wr_cause_seen <= causes;
+      wr_edges <= 0;
+    end else if (wr_edges < PROGRESS_EDGES) begin
+      wr_edges <= wr_edges + 1;
+    end
+  end
+
+  always @(posedge rd_clk) begin
+    if (!wr_rst_n || !rd_rst_n || wr_flush || rd_flush || rd_cause_seen != causes) begin
+      rd_cause_seen <= causes;
+      rd_edges <= 0;
+    end else if (rd_edges < PROGRESS_EDGES) begin
+      rd_edges <= rd_edges + 1;
+    end
+  end
+
+  a_cdc_progress :
   assert property (@(posedge wr_clk) disable iff (!live)
-      wr_state_q == WR_RUN && wr_ptr_gray_q != '0 && wr_rd_state_sync == RD_ACK &&
-      wr_rd_state_stage == RD_ACK && wr_rd_gray_sync == '0 && wr_rd_gray_stage == '0 |->
-      !stall_rd);
+      wr_edges == PROGRESS_EDGES && rd_edges == PROGRESS_EDGES && wr_cause_seen == causes &&
+      rd_cause_seen == causes |-> !wr_in_reset && !rd_in_reset);
 
   c_cdc_pop_checked :
   cover property (@(posedge rd_clk) disable iff (!live) pop && queued > 0);
@@ -450,31 +493,30 @@ bind icn_cdc_fifo icn_cdc_fifo_order_sva #(
     .WIDTH(WIDTH),
     .PTR_W(PTR_W)
 ) u_icn_cdc_fifo_order_sva (
-    .wr_clk           (wr_clk),
-    .wr_en            (wr_en),
-    .wr_data          (wr_data),
-    .wr_full          (wr_full),
-    .wr_in_reset      (wr_in_reset),
-    .rd_clk           (rd_clk),
-    .rd_en            (rd_en),
-    .rd_data          (rd_data),
-    .rd_empty         (rd_empty),
-    .rd_in_reset      (rd_in_reset),
-    .wr_state_q       (wr_state_q),
-    .wr_state_next    (wr_state_next),
-    .wr_ptr_bin_q     (wr_ptr_bin_q),
-    .wr_ptr_gray_q    (wr_ptr_gray_q),
-    .wr_rd_state_sync (wr_rd_state_sync),
-    .wr_rd_state_stage(u_wr_ctl_sync.sync_stage_q[0][2:1]),
-    .wr_rd_gray_sync  (wr_rd_gray_sync),
-    .wr_rd_gray_stage (u_wr_ptr_sync.sync_stage_q[0]),
-    .rd_state_q       (rd_state_q),
-    .rd_ptr_bin_q     (rd_ptr_bin_q),
-    .rd_ptr_gray_q    (rd_ptr_gray_q),
-    .rd_token_q       (rd_token_q),
-    .rd_wr_assert_sync(rd_wr_assert_sync),
-    .rd_wr_token_sync (rd_wr_token_sync),
-    .rd_flush         (rd_flush),
-    .rd_wr_gray_sync  (rd_wr_gray_sync),
-    .rd_wr_gray_stage (u_rd_ptr_sync.sync_stage_q[0])
+    .wr_clk            (wr_clk),
+    .wr_en             (wr_en),
+    .wr_data           (wr_data),
+    .wr_full           (wr_full),
+    .wr_in_reset       (wr_in_reset),
+    .wr_rst_n          (wr_rst_n),
+    .wr_flush          (wr_flush),
+    .rd_clk            (rd_clk),
+    .rd_rst_n          (rd_rst_n),
+    .rd_en             (rd_en),
+    .rd_data           (rd_data),
+    .rd_empty          (rd_empty),
+    .rd_in_reset       (rd_in_reset),
+    .wr_state_q        (wr_state_q),
+    .wr_state_next     (wr_state_next),
+    .wr_ptr_bin_q      (wr_ptr_bin_q),
+    .wr_ptr_gray_q     (wr_ptr_gray_q),
+    .rd_state_q        (rd_state_q),
+    .rd_ptr_bin_q      (rd_ptr_bin_q),
+    .rd_ptr_gray_q     (rd_ptr_gray_q),
+    .rd_echo_q         (rd_echo_q),
+    .rd_wr_assert_sync (rd_wr_assert_sync),
+    .rd_wr_release_sync(rd_wr_release_sync),
+    .rd_wr_phase_sync  (rd_wr_phase_sync),
+    .rd_flush          (rd_flush),
+    .rd_wr_gray_sync   (rd_wr_gray_sync)
 );

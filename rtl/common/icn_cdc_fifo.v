@@ -1,10 +1,9 @@
 // Dual-clock FIFO with gray-coded pointers and a reset handshake between its halves.
-// The write half runs every reset episode: it raises assert with a fresh episode token, waits
-// until the read half acknowledges that same token, clears its pointer and drops assert, and runs
-// again once the read half has left reset. An acknowledge left over from an earlier episode
-// carries the other token, so it releases nothing. A raw reset or flush on the read side is held
-// as a request until the write half starts an episode, so a reset of any length on either side
-// ends with both pointers cleared.
+// The write half runs every reset episode: it raises assert with a two-bit phase that names the
+// episode, waits until the read half acknowledges with that phase as its echo, clears its pointer
+// and sends a release, and runs again once the read half has left reset with the same echo. A
+// raw reset or flush on the read side is held as a request until the write half starts an
+// episode, so a reset of any length on either side ends with both pointers cleared.
 // Each half also reports, a cycle late, when the synchronized pointer of the other half moves,
 // so a timestamp unit can tell in which cycle an entry or a pop first became visible.
 
@@ -50,15 +49,27 @@ module icn_cdc_fifo #(
   localparam [2:0] WR_RELEASE = 3'd3;
   localparam [2:0] WR_RUN = 3'd4;
   localparam [1:0] WR_SETTLE_CYCLES = 2'd3;
+  localparam [1:0] PONGS_NEEDED = 2'd2;
 
-  // Read half states, gray coded because the write half samples them with the token. Every move,
-  // a reset and a token change included, flips one bit, except a reset out of RD_EXIT and a
-  // token taken on the move from RD_RUN to RD_REQ. A code the write half catches in passing then
-  // costs at most one more episode.
+  // Read half states, gray coded because the write half samples them with the echo. Every move
+  // flips one bit, except a reset and a phase taken on the move from RD_RUN to RD_REQ.
   localparam [1:0] RD_RUN = 2'b00;
   localparam [1:0] RD_REQ = 2'b01;
   localparam [1:0] RD_ACK = 2'b11;
   localparam [1:0] RD_EXIT = 2'b10;
+
+  // Episode phases, in the gray order 00, 01, 11, 10
+  localparam [1:0] PHASE_RESET = 2'b00;
+
+  function [1:0] phase_next;
+    input [1:0] phase;
+    phase_next = {phase[0], !phase[1]};
+  endfunction
+
+  function [1:0] phase_prev;
+    input [1:0] phase;
+    phase_prev = {!phase[0], phase[1]};
+  endfunction
 
   function [PTR_W:0] gray_to_bin;
     input [PTR_W:0] gray;
@@ -92,28 +103,34 @@ module icn_cdc_fifo #(
   reg  [      2:0] wr_state_q;
   reg  [      1:0] wr_settle_q;
   reg              wr_assert_q;
-  reg              wr_token_q;
+  reg              wr_release_q;
+  reg  [      1:0] wr_phase_q;
+  reg              wr_ping_q;
+  reg              wr_pong_seen_q;
+  reg  [      1:0] wr_pongs_q;
   reg  [  PTR_W:0] wr_ptr_bin_q;
   reg  [  PTR_W:0] wr_ptr_gray_q;
 
   // Read half state
   reg  [      1:0] rd_state_q;
-  reg              rd_token_q;
+  reg  [      1:0] rd_echo_q;
+  reg              rd_pong_q;
   reg  [  PTR_W:0] rd_ptr_bin_q;
   reg  [  PTR_W:0] rd_ptr_gray_q;
 
   // Crossings into the write domain
   wire [      1:0] wr_rd_state_sync;
-  wire             wr_rd_token_sync;
+  wire [      1:0] wr_rd_echo_sync;
+  wire             wr_rd_pong_sync;
   wire [  PTR_W:0] wr_rd_gray_sync;
 
   icn_sync #(
-      .WIDTH(3)
+      .WIDTH(5)
   ) u_wr_ctl_sync (
       .clk  (wr_clk),
       .rst_n(wr_rst_sync_n),
-      .d    ({rd_state_q, rd_token_q}),
-      .q    ({wr_rd_state_sync, wr_rd_token_sync})
+      .d    ({rd_state_q, rd_echo_q, rd_pong_q}),
+      .q    ({wr_rd_state_sync, wr_rd_echo_sync, wr_rd_pong_sync})
   );
 
   icn_sync #(
@@ -129,16 +146,18 @@ module icn_cdc_fifo #(
 
   // Crossings into the read domain
   wire           rd_wr_assert_sync;
-  wire           rd_wr_token_sync;
+  wire           rd_wr_release_sync;
+  wire [    1:0] rd_wr_phase_sync;
+  wire           rd_wr_ping_sync;
   wire [PTR_W:0] rd_wr_gray_sync;
 
   icn_sync #(
-      .WIDTH(2)
+      .WIDTH(5)
   ) u_rd_ctl_sync (
       .clk  (rd_clk),
       .rst_n(rd_rst_sync_n),
-      .d    ({wr_assert_q, wr_token_q}),
-      .q    ({rd_wr_assert_sync, rd_wr_token_sync})
+      .d    ({wr_assert_q, wr_release_q, wr_phase_q, wr_ping_q}),
+      .q    ({rd_wr_assert_sync, rd_wr_release_sync, rd_wr_phase_sync, rd_wr_ping_sync})
   );
 
   icn_sync #(
@@ -157,24 +176,34 @@ module icn_cdc_fifo #(
   wire [PTR_W:0] wr_fill = wr_ptr_bin_q - wr_rd_bin_sync;
   wire           wr_push = wr_en && !wr_full;
   wire [PTR_W:0] wr_ptr_bin_next = wr_ptr_bin_q + PTR_ONE;
-  wire           wr_rd_running = (wr_rd_state_sync == RD_RUN) || (wr_rd_state_sync == RD_EXIT);
-  wire           wr_rd_acked = (wr_rd_state_sync == RD_ACK) && (wr_rd_token_sync == wr_token_q);
+  wire           wr_rd_echoed = (wr_rd_echo_sync == wr_phase_q);
+  wire           wr_rd_acked = (wr_rd_state_sync == RD_ACK) && wr_rd_echoed;
+  wire           wr_rd_out = (wr_rd_state_sync == RD_RUN) || (wr_rd_state_sync == RD_EXIT);
+  wire           wr_rd_running = wr_rd_out && wr_rd_echoed;
+
+  // A new phase is one step from the echo, so the echo moves one bit, and differs from our own
+  wire [    1:0] wr_echo_next = phase_next(wr_rd_echo_sync);
+  wire [    1:0] wr_echo_prev = phase_prev(wr_rd_echo_sync);
+  wire [    1:0] wr_phase_pick = (wr_echo_next != wr_phase_q) ? wr_echo_next : wr_echo_prev;
 
   assign wr_full     = !wr_run || (wr_fill == FIFO_FULL);
   assign wr_level    = wr_run ? wr_fill : PTR_ZERO;
   assign wr_in_reset = !wr_run;
 
-  // Write half episode. After a reset the synchronizers hold nothing until WR_SETTLE has run,
-  // and the token is then set opposite to the one the read half holds. The read half takes a
-  // token only from an assert in force, so an acknowledge with this token belongs to this
-  // episode. Any other state of the read half while we release or run starts a new episode.
+  // Write half episode. WR_SETTLE lets the synchronizers fill with values sampled since the
+  // episode began, then the phase is picked against the echo. Any read state or echo but our
+  // acknowledge or run, while we release or run, starts a new episode, and so does a read half
+  // that runs with our phase before we have released.
   reg [2:0] wr_state_next;
 
   always @(*) begin
     wr_state_next = wr_state_q;
     case (wr_state_q)
       WR_SETTLE: if (wr_settle_q == 2'd0) wr_state_next = WR_ACK;
-      WR_ACK:    if (wr_rd_acked && !wr_flush) wr_state_next = WR_RELEASE;
+      WR_ACK: begin
+        if (wr_rd_acked && !wr_flush && (wr_pongs_q == PONGS_NEEDED)) wr_state_next = WR_RELEASE;
+        else if (wr_rd_running) wr_state_next = WR_SETTLE;
+      end
       WR_RELEASE: begin
         if (wr_flush || !(wr_rd_acked || wr_rd_running)) wr_state_next = WR_SETTLE;
         else if (wr_rd_running && (wr_rd_gray_sync == PTR_ZERO)) wr_state_next = WR_RUN;
@@ -196,18 +225,41 @@ module icn_cdc_fifo #(
     end
   end
 
-  // The token has no reset on purpose. A reset then moves the assert bit alone, and the read half
-  // never catches a token change and a release at once. With both tokens cleared by reset, the
-  // proof finds a read half that leaves reset without an episode.
-  always @(posedge wr_clk) begin
-    if ((wr_state_q == WR_SETTLE) && (wr_state_next == WR_ACK)) wr_token_q <= !wr_rd_token_sync;
+  // Release and phase, sent with assert
+  always @(posedge wr_clk or negedge wr_rst_sync_n) begin
+    if (!wr_rst_sync_n) begin
+      wr_release_q <= 1'b0;
+      wr_phase_q   <= PHASE_RESET;
+    end else begin
+      wr_release_q <= (wr_state_next == WR_RELEASE);
+      if ((wr_state_q == WR_SETTLE) && (wr_state_next == WR_ACK)) wr_phase_q <= wr_phase_pick;
+    end
   end
 
-  // The pointer is cleared only while the read half has acknowledged and reads nothing, and it is
-  // deliberately not reset by wr_rst_n: an asynchronous jump to zero would reach a read half that
-  // is still running.
+  // Pings after a reset. The read synchronizer can still hold two samples of the phase we had
+  // before our reset, and the read half may act on them after we have picked a new one. We
+  // release only once the pong has moved twice, because the read half has then had two edges
+  // since our reset. The pong is compared only once the synchronizer holds real samples.
+  wire wr_pong_valid = !((wr_state_q == WR_SETTLE) && (wr_settle_q != 2'd0));
+
+  always @(posedge wr_clk or negedge wr_rst_sync_n) begin
+    if (!wr_rst_sync_n) begin
+      wr_ping_q      <= 1'b0;
+      wr_pong_seen_q <= 1'b0;
+      wr_pongs_q     <= 2'd0;
+    end else begin
+      wr_pong_seen_q <= wr_rd_pong_sync;
+      if ((wr_pongs_q != PONGS_NEEDED) && (wr_rd_pong_sync == wr_ping_q)) wr_ping_q <= !wr_ping_q;
+      if ((wr_pongs_q != PONGS_NEEDED) && wr_pong_valid && (wr_rd_pong_sync != wr_pong_seen_q))
+        wr_pongs_q <= wr_pongs_q + 2'd1;
+    end
+  end
+
+  // The pointer has no reset, because an asynchronous jump to zero would reach a read half that
+  // is still running. It is cleared on the edge that sends the release, so the read half never
+  // sees the release ahead of the cleared pointer, nor an unknown pointer after power-up.
   always @(posedge wr_clk) begin
-    if (wr_state_q == WR_RELEASE) begin
+    if (wr_state_next == WR_RELEASE) begin
       wr_ptr_bin_q  <= PTR_ZERO;
       wr_ptr_gray_q <= PTR_ZERO;
     end else if (wr_push) begin
@@ -222,8 +274,8 @@ module icn_cdc_fifo #(
 
   // Pops seen by the write half. wr_vis_ptr is the synchronized read pointer of the previous
   // cycle, and wr_vis_valid marks the cycle after it moved while the half was running.
-  reg  [PTR_W:0] wr_vis_ptr_q;
-  reg            wr_vis_valid_q;
+  reg [PTR_W:0] wr_vis_ptr_q;
+  reg           wr_vis_valid_q;
 
   always @(posedge wr_clk or negedge wr_rst_sync_n) begin
     if (!wr_rst_sync_n) begin
@@ -250,35 +302,39 @@ module icn_cdc_fifo #(
   assign rd_in_reset = !rd_run;
   assign rd_data     = fifo_mem_q[rd_ptr_bin_q[PTR_W-1:0]];
 
-  // Read half handshake. The token follows the write half's under assert before we acknowledge,
-  // so the move to RD_ACK flips no token bit, and a new token seen in RD_ACK is taken alone.
-  wire rd_token_new = (rd_wr_token_sync != rd_token_q);
+  // Read half handshake. The echo takes a new phase under assert before we acknowledge, so the
+  // move to RD_ACK flips no echo bit, and a new phase seen in RD_ACK is taken alone. An assert
+  // with the phase we have already run is an old one and is ignored while we run. We leave only
+  // on a release, never on the run code that follows it.
+  wire rd_phase_same = (rd_wr_phase_sync == rd_echo_q);
 
   always @(posedge rd_clk or negedge rd_rst_sync_n) begin
     if (!rd_rst_sync_n) begin
       rd_state_q <= RD_REQ;
+      rd_echo_q  <= PHASE_RESET;
+      rd_pong_q  <= 1'b0;
     end else begin
+      rd_pong_q <= rd_wr_ping_sync;
+
       case (rd_state_q)
-        RD_RUN:  if (rd_wr_assert_sync || rd_flush) rd_state_q <= RD_REQ;
-        RD_REQ:  if (rd_wr_assert_sync && !rd_token_new) rd_state_q <= RD_ACK;
+        RD_RUN:  if ((rd_wr_assert_sync && !rd_phase_same) || rd_flush) rd_state_q <= RD_REQ;
+        RD_REQ:  if (rd_wr_assert_sync && rd_phase_same) rd_state_q <= RD_ACK;
         RD_ACK: begin
-          if (!rd_wr_assert_sync && !rd_token_new && !rd_flush && (rd_wr_gray_sync == PTR_ZERO))
+          if (!rd_wr_assert_sync && rd_wr_release_sync && rd_phase_same && !rd_flush &&
+              (rd_wr_gray_sync == PTR_ZERO))
             rd_state_q <= RD_EXIT;
         end
         default: rd_state_q <= RD_RUN;
       endcase
+
+      if ((rd_state_q != RD_EXIT) && rd_wr_assert_sync && !rd_phase_same)
+        rd_echo_q <= rd_wr_phase_sync;
     end
   end
 
-  // Like the write half's, the token is left out of the reset.
-  always @(posedge rd_clk) begin
-    if ((rd_state_q != RD_EXIT) && rd_wr_assert_sync && rd_token_new)
-      rd_token_q <= rd_wr_token_sync;
-  end
-
   // Entries seen by the read half, reported like the pops on the write side
-  reg  [PTR_W:0] rd_vis_ptr_q;
-  reg            rd_vis_valid_q;
+  reg [PTR_W:0] rd_vis_ptr_q;
+  reg           rd_vis_valid_q;
 
   always @(posedge rd_clk or negedge rd_rst_sync_n) begin
     if (!rd_rst_sync_n) begin
