@@ -74,6 +74,29 @@ unit-%: build-unit-%
 	cd $(UNIT_DIR)/$* && ./tb_$* +verilator+rand+reset+2 +verilator+seed+1 > run.log 2>&1; \
 	    rc=$$?; tail -5 run.log; grep -q '^TEST PASSED' run.log && [ $$rc -eq 0 ]
 
+# The clock-crossing FIFO started from X in Icarus, as RTL and as a netlist of Yosys's own gate
+# cells, one run for each clock pair of its testbench. Flops with an enable become plain flops and
+# multiplexers, because an enable flop's model holds its value on an unknown enable.
+CDC_X_RTL   := rtl/common/icn_sync.v rtl/common/icn_reset_sync.v rtl/common/icn_cdc_fifo.v
+CDC_X_CASES := 0 1 2 3 4 5 6 7 8 9 10 11
+CDC_X_RUNS  := $(words $(CDC_X_CASES) $(CDC_X_CASES))
+CDC_X_DIR   := $(BUILD)/unit/cdc_fifo_x
+
+unit-cdc_fifo_x:
+	mkdir -p $(CDC_X_DIR)
+	$(YOSYS) -q -l $(CDC_X_DIR)/synth.log -p "read_verilog $(CDC_X_RTL); \
+	    synth -top icn_cdc_fifo -flatten; dfflegalize -cell \$$_DFF_P_ x -cell \$$_DFF_PN0_ x; \
+	    opt_clean; write_verilog -noattr -noexpr $(CDC_X_DIR)/net.v" > /dev/null
+	$(IVERILOG) -g2012 -o $(CDC_X_DIR)/rtl.vvp -s tb_cdc_fifo_x dv/unit/cdc_fifo/tb_cdc_fifo_x.v \
+	    $(CDC_X_RTL) > $(CDC_X_DIR)/build.log 2>&1 || (tail -20 $(CDC_X_DIR)/build.log; exit 1)
+	$(IVERILOG) -g2012 -o $(CDC_X_DIR)/gate.vvp -s tb_cdc_fifo_x dv/unit/cdc_fifo/tb_cdc_fifo_x.v \
+	    $(CDC_X_DIR)/net.v $$($(YOSYS)-config --datdir)/simcells.v >> $(CDC_X_DIR)/build.log 2>&1 \
+	    || (tail -20 $(CDC_X_DIR)/build.log; exit 1)
+	cd $(CDC_X_DIR) && for run in rtl gate; do for c in $(CDC_X_CASES); do \
+	    echo "$$run:"; $(VVP) -n $$run.vvp +case=$$c; done; done > run.log 2>&1; \
+	    passed=$$(grep -c '^TEST PASSED' run.log); grep '^\[' run.log | head -20; \
+	    echo "$$passed of $(CDC_X_RUNS) runs passed from X"; [ $$passed -eq $(CDC_X_RUNS) ]
+
 # Murphi models, run outside CI; a run past five minutes fails
 MODELS := merge_link frer_pipeline
 
@@ -122,7 +145,8 @@ unit: $(addprefix unit-,$(UNITS))
 # without failing the target, and the summary line counts it as a known failure. The top-level
 # tests start first, longest first by their order in dv/tests/top_tests.txt, so the long ones
 # do not finish last.
-TESTS = $(addprefix top-,$(TOP_TESTS)) $(addprefix unit-,$(UNITS)) model-test reg-header
+TESTS = $(addprefix top-,$(TOP_TESTS)) $(addprefix unit-,$(UNITS)) unit-cdc_fifo_x model-test \
+        reg-header
 
 test: build-top
 	BUILD=$(BUILD) JOBS=$(JOBS) dv/scripts/run_tests.sh $(TESTS)

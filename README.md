@@ -106,7 +106,7 @@ make lint elab test coverage formal mutants
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the full-size build and on the layout configuration (4 spurs, 1 trunk), with every waiver and its reason in `rtl/lint.vlt` and `rtl/lint_layout.vlt` |
 | `make elab` | Yosys reads the design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | the reference model's own test, the register header check, every unit testbench and every top-level test, ending with `N passed, N failed` |
+| `make test` | the reference model's own test, the register header check, every unit testbench, the clock-crossing FIFO started from X in Icarus, and every top-level test, ending with `N passed, N failed` |
 | `make formal` | SymbiYosys proofs, each with a cover run: reassembly at two ports (fragment-count order, nothing lost or duplicated), the clock-crossing FIFO with both clocks free and resets at any moment (order, no loss or duplication, reset episodes), packet-buffer ownership, FRER recovery exactly once, and the wait bounds of the round-robin arbiter, the frame-end event arbitration and the buffer manager's pick; the verification plan gives each property, its depth and run time |
 | `make coverage` | line and branch coverage of the RTL from the unit testbenches, and the hits of the test plan's cover points from every test, out of the data `make test` leaves, with every exclusion and its reason in `dv/coverage/exclusions.txt` |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/equiv` |
@@ -115,9 +115,10 @@ make lint elab test coverage formal mutants
 | `make synth`, `make pnr`, `make gate` | synthesis and timing, layout, and the gate-level reset check (outside CI; `GATE_CONFIG=layout` checks the layout build's netlist) |
 | `make synth-units` | synthesis and timing of the core units one at a time (outside CI) |
 
-The tools are Verilator 5.052, slang, Yosys 0.69 with its slang frontend, Python 3 with scapy,
-tshark and zlib, and for the flow targets OpenROAD-flow-scripts with the ASAP7 platform.
-`.ci/run` installs the Debian packages (`tshark`, `zlib1g-dev`, `python3-scapy`, `ccache`) and
-expects the EDA tools (Verilator, slang, Yosys, SymbiYosys) on the path. Testbench C++ goes
+The tools are Verilator 5.052, slang, Yosys 0.69 with its slang frontend, Icarus Verilog 13,
+Python 3 with scapy, tshark and zlib, and for the flow targets OpenROAD-flow-scripts with the
+ASAP7 platform. `.ci/run` installs the Debian packages (`tshark`, `zlib1g-dev`, `python3-scapy`,
+`ccache`) and expects the EDA tools (Verilator, slang, Yosys, SymbiYosys, Icarus Verilog) on the
+path. Testbench C++ goes
 through ccache when it is installed, with the cache in the build folder, and the tree copies of
 `make mutants` compile from that cache. scapy comes from Debian's `python3-scapy`.
