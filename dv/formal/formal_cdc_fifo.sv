@@ -26,6 +26,7 @@ module formal_cdc_fifo #(
   localparam logic [2:0] WR_SETTLE = 3'd0;
   localparam logic [2:0] WR_RUN = 3'd4;
   localparam logic [1:0] RD_ACK = 2'b11;
+  localparam logic [1:0] RD_RUN = 2'b00;
 
   logic             wr_full;
   logic             wr_in_reset;
@@ -190,16 +191,30 @@ module formal_cdc_fifo #(
     if (!wr_rst_n && dut.rd_state_q == RD_ACK) next.wr_reset_in_handshake = 1'b1;
   end
 
-  // Neither half can move again without a reset or flush. The read half waits in RD_ACK for a
-  // write pointer of zero, and every stage on its way holds one that is not zero. The write half
-  // runs, sees RD_ACK and a read pointer of zero in both stages of its synchronizers, so it can
-  // fill the FIFO but never bring its pointer back to zero.
-  wire stall_rd = dut.rd_state_q == RD_ACK && dut.rd_ptr_gray_q == '0 &&
-                  dut.rd_wr_gray_sync != '0 && dut.u_rd_ptr_sync.sync_stage_q[0] != '0;
-  wire stall_wr = dut.wr_state_q == WR_RUN && dut.wr_ptr_gray_q != '0 &&
-                  dut.wr_rd_state_sync == RD_ACK &&
-                  dut.u_wr_ctl_sync.sync_stage_q[0][2:1] == RD_ACK &&
-                  dut.wr_rd_gray_sync == '0 && dut.u_wr_ptr_sync.sync_stage_q[0] == '0;
+  // Stall: no reset or flush, every synchronizer stage holds what its source holds, and at its
+  // next edge neither half would change its state, phase, echo or ping, yet they do not both run.
+  // Clock edges can then change nothing more, so the halves would wait for ever. The pointers
+  // may still move with pushes and pops, which the other properties cover.
+  wire quiet = wr_rst_n && rd_rst_n && !wr_flush && !rd_flush && dut.wr_rst_sync_n &&
+               dut.rd_rst_sync_n && (&dut.u_wr_rst_sync.rsync_chain_q) &&
+               (&dut.u_rd_rst_sync.rsync_chain_q);
+  wire [4:0] wr_ctl_source = {dut.rd_state_q, dut.rd_echo_q, dut.rd_pong_q};
+  wire [4:0] rd_ctl_source = {dut.wr_assert_q, dut.wr_release_q, dut.wr_phase_q, dut.wr_ping_q};
+  wire settled = dut.u_wr_ctl_sync.sync_stage_q[0] == wr_ctl_source &&
+                 dut.u_wr_ctl_sync.sync_stage_q[1] == wr_ctl_source &&
+                 dut.u_rd_ctl_sync.sync_stage_q[0] == rd_ctl_source &&
+                 dut.u_rd_ctl_sync.sync_stage_q[1] == rd_ctl_source &&
+                 dut.u_wr_ptr_sync.sync_stage_q[0] == dut.rd_ptr_gray_q &&
+                 dut.u_wr_ptr_sync.sync_stage_q[1] == dut.rd_ptr_gray_q &&
+                 dut.u_rd_ptr_sync.sync_stage_q[0] == dut.wr_ptr_gray_q &&
+                 dut.u_rd_ptr_sync.sync_stage_q[1] == dut.wr_ptr_gray_q &&
+                 dut.wr_pong_seen_q == dut.wr_rd_pong_sync &&
+                 dut.rd_pong_q == dut.rd_wr_ping_sync;
+  wire wr_frozen = dut.wr_state_next == dut.wr_state_q && dut.wr_state_q != WR_SETTLE &&
+                   (dut.wr_pongs_q == 2'd2 || dut.wr_rd_pong_sync != dut.wr_ping_q);
+  wire rd_frozen = dut.rd_state_next == dut.rd_state_q && !dut.rd_take;
+  wire both_run = dut.wr_state_q == WR_RUN && dut.rd_state_q == RD_RUN;
+  wire stalled = quiet && settled && wr_frozen && rd_frozen && !both_run;
 
   // Properties
   always_comb begin
@@ -213,7 +228,7 @@ module formal_cdc_fifo #(
       a_rd_episode : assert (!rd_leaves || !now.rd_unmet);
       a_wr_cleared : assert (!wr_leaves || (dut.wr_ptr_bin_q == '0 && dut.wr_ptr_gray_q == '0));
       a_rd_cleared : assert (!rd_leaves || (dut.rd_ptr_bin_q == '0 && dut.rd_ptr_gray_q == '0));
-      a_no_stall : assert (!(stall_rd && stall_wr));
+      a_no_stall : assert (!stalled);
     end
   end
 
@@ -221,6 +236,7 @@ module formal_cdc_fifo #(
   always_comb begin
     if (now.started) begin
       c_full : cover (now.queued == CNT_W'(DEPTH) && !overlap);
+      c_settled_run : cover (quiet && settled && wr_frozen && rd_frozen && both_run);
       c_checked_deep : cover (now.checked && now.deep);
       c_discarded : cover (push && rd_in_reset && !wr_in_reset);
       c_wr_short_reset : cover (now.wr_short);

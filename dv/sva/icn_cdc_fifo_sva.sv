@@ -363,9 +363,7 @@ module icn_cdc_fifo_order_sva #(
   localparam int DEPTH = 1 << PTR_W;
   localparam int RING = 4 * DEPTH;
 
-  // Edges of each clock after the last reset or flush by which both halves run again. The proof
-  // bounds rounds of one edge of each clock; here the synchronizer model can resolve a bit one
-  // edge late, so we allow more.
+  // Edges of each clock after the last reset or flush by which both halves run again
   localparam int PROGRESS_EDGES = 40;
 
   localparam logic [2:0] WR_RELEASE = 3'd3;

@@ -306,7 +306,22 @@ module icn_cdc_fifo #(
   // move to RD_ACK flips no echo bit, and a new phase seen in RD_ACK is taken alone. An assert
   // with the phase we have already run is an old one and is ignored while we run. We leave only
   // on a release, never on the run code that follows it.
-  wire rd_phase_same = (rd_wr_phase_sync == rd_echo_q);
+  wire       rd_phase_same = (rd_wr_phase_sync == rd_echo_q);
+  wire       rd_take = (rd_state_q != RD_EXIT) && rd_wr_assert_sync && !rd_phase_same;
+  wire       rd_released = !rd_wr_assert_sync && rd_wr_release_sync && rd_phase_same;
+  reg  [1:0] rd_state_next;
+
+  always @(*) begin
+    rd_state_next = rd_state_q;
+    case (rd_state_q)
+      RD_RUN:  if ((rd_wr_assert_sync && !rd_phase_same) || rd_flush) rd_state_next = RD_REQ;
+      RD_REQ:  if (rd_wr_assert_sync && rd_phase_same) rd_state_next = RD_ACK;
+      RD_ACK: begin
+        if (rd_released && !rd_flush && (rd_wr_gray_sync == PTR_ZERO)) rd_state_next = RD_EXIT;
+      end
+      default: rd_state_next = RD_RUN;
+    endcase
+  end
 
   always @(posedge rd_clk or negedge rd_rst_sync_n) begin
     if (!rd_rst_sync_n) begin
@@ -314,21 +329,9 @@ module icn_cdc_fifo #(
       rd_echo_q  <= PHASE_RESET;
       rd_pong_q  <= 1'b0;
     end else begin
-      rd_pong_q <= rd_wr_ping_sync;
-
-      case (rd_state_q)
-        RD_RUN:  if ((rd_wr_assert_sync && !rd_phase_same) || rd_flush) rd_state_q <= RD_REQ;
-        RD_REQ:  if (rd_wr_assert_sync && rd_phase_same) rd_state_q <= RD_ACK;
-        RD_ACK: begin
-          if (!rd_wr_assert_sync && rd_wr_release_sync && rd_phase_same && !rd_flush &&
-              (rd_wr_gray_sync == PTR_ZERO))
-            rd_state_q <= RD_EXIT;
-        end
-        default: rd_state_q <= RD_RUN;
-      endcase
-
-      if ((rd_state_q != RD_EXIT) && rd_wr_assert_sync && !rd_phase_same)
-        rd_echo_q <= rd_wr_phase_sync;
+      rd_state_q <= rd_state_next;
+      rd_pong_q  <= rd_wr_ping_sync;
+      if (rd_take) rd_echo_q <= rd_wr_phase_sync;
     end
   end
 
