@@ -111,14 +111,14 @@ model-%:
 	@grep -h 'No error found\|states,' $(BUILD)/model/$*.log
 
 # SymbiYosys proofs and covers; a task that does not pass, or runs past its limit, fails. The
-# limit is five minutes, and 15 for the FIFO proof, which needs about five on an idle machine.
+# limit is five minutes, and 15 for the FIFO's order proof.
 FORMAL_TASKS := reassembly:kind reassembly:cover
 FORMAL_TASKS += bqm_own:prove bqm_own:bmc bqm_own:cover frer_recovery:prove frer_recovery:cover
 FORMAL_TASKS += arb_rr:prove3 arb_rr:prove4 arb_rr:cover
 FORMAL_TASKS += fe_arb:prove3 fe_arb:prove4 fe_arb:cover
 FORMAL_TASKS += bqm_pick:prove3 bqm_pick:prove4 bqm_pick:fair5 bqm_pick:fair6 bqm_pick:prove8
 FORMAL_TASKS += bqm_pick:cover
-FORMAL_TASKS += cdc_fifo:cover cdc_fifo:prove
+FORMAL_TASKS += cdc_fifo:cover cdc_fifo:prove cdc_fifo:episodes
 FORMAL_LONG  := cdc_fifo:prove
 
 formal:

@@ -4,7 +4,9 @@ module formal_cdc_fifo #(
     parameter int WIDTH = 1,
     parameter int PTR_W = 2,
     parameter bit FLUSH = 1,
-    parameter bit NORMAL = 0
+    parameter bit NORMAL = 0,
+    parameter bit ORDER = 1,
+    parameter bit EPISODES = 1
 ) (
     input logic             wr_clk,
     input logic             wr_rst_n,
@@ -219,16 +221,20 @@ module formal_cdc_fifo #(
   // Properties
   always_comb begin
     if (now.started) begin
-      a_visible : assert (!pop || now.queued != '0);
-      a_no_overfill : assert (now.queued <= CNT_W'(DEPTH));
-      a_order : assert (!tracked_pop || now.rd_data == now.tracked_data);
-      a_wr_raw_reset : assert (wr_rst_n || wr_in_reset);
-      a_rd_raw_reset : assert (rd_rst_n || rd_in_reset);
-      a_wr_episode : assert (!wr_leaves || !now.wr_unmet);
-      a_rd_episode : assert (!rd_leaves || !now.rd_unmet);
-      a_wr_cleared : assert (!wr_leaves || (dut.wr_ptr_bin_q == '0 && dut.wr_ptr_gray_q == '0));
-      a_rd_cleared : assert (!rd_leaves || (dut.rd_ptr_bin_q == '0 && dut.rd_ptr_gray_q == '0));
-      a_no_stall : assert (!stalled);
+      if (ORDER) begin
+        a_visible : assert (!pop || now.queued != '0);
+        a_no_overfill : assert (now.queued <= CNT_W'(DEPTH));
+        a_order : assert (!tracked_pop || now.rd_data == now.tracked_data);
+      end
+      if (EPISODES) begin
+        a_wr_raw_reset : assert (wr_rst_n || wr_in_reset);
+        a_rd_raw_reset : assert (rd_rst_n || rd_in_reset);
+        a_wr_episode : assert (!wr_leaves || !now.wr_unmet);
+        a_rd_episode : assert (!rd_leaves || !now.rd_unmet);
+        a_wr_cleared : assert (!wr_leaves || (dut.wr_ptr_bin_q == '0 && dut.wr_ptr_gray_q == '0));
+        a_rd_cleared : assert (!rd_leaves || (dut.rd_ptr_bin_q == '0 && dut.rd_ptr_gray_q == '0));
+        a_no_stall : assert (!stalled);
+      end
     end
   end
 
