@@ -1078,47 +1078,62 @@ FIFO reset handshake
 
 The write half of ``icn_cdc_fifo`` runs every reset episode, and the read half follows it. A
 reset or flush of the read half puts it in ``RD_REQ``, which the write half takes as a request
-for an episode. Each episode carries a one-bit token, and the write half sends the token with
-its assert bit through the same synchronizer. The read half sends its state and the token it
-last took back the same way.
+for an episode. Each episode is named by a two-bit phase, counted in the gray order 00, 01, 11,
+10. The write half sends its assert and release bits with the phase through one synchronizer,
+and the read half sends its state and its echo, the last phase it took, back the same way.
 
 ==============  ==============================================================================
 State           Action
 ==============  ==============================================================================
 ``WR_SETTLE``   assert high for three write cycles, so the synchronizers hold only values
-                sampled since the episode began. The token is then set opposite to the one the
-                read half shows.
-``WR_ACK``      wait for ``RD_ACK`` with this episode's token
-``WR_RELEASE``  clear the write pointer, drop assert, and wait for ``RD_EXIT`` or ``RD_RUN``
-                with a read pointer of zero
-``WR_RUN``      run until a flush or any read state other than ``RD_EXIT`` or ``RD_RUN``
-``RD_REQ``      in reset. Take the token while assert is high, and acknowledge once the token
-                taken is the one seen.
-``RD_ACK``      clear the read pointer, take a new token seen under assert, and leave once
-                assert is low with the same token, the write pointer is zero and no flush is
-                asserted
+                sampled since the episode began. The phase is then set one step from the echo
+                the read half shows, and never to our own phase.
+``WR_ACK``      wait for ``RD_ACK`` with this phase as the echo. Start again if the read half
+                runs with it, because it left on an older release.
+``WR_RELEASE``  clear the write pointer, send the release, and wait for ``RD_EXIT`` or
+                ``RD_RUN`` with this echo and a read pointer of zero
+``WR_RUN``      run until a flush or any read state or echo other than ``RD_EXIT`` or ``RD_RUN``
+                with this phase
+``RD_REQ``      in reset. Take a new phase while assert is high, and acknowledge once the phase
+                seen is the echo.
+``RD_ACK``      clear the read pointer, take a new phase seen under assert, and leave once a
+                release with the echo is seen, the write pointer is zero and no flush is asserted
 ``RD_EXIT``     one cycle on the way to ``RD_RUN``
-``RD_RUN``      run until assert or a flush
+``RD_RUN``      run until a flush, or an assert with a phase other than the echo
 ==============  ==============================================================================
 
-The read half takes a token only while assert is high, and the write half picks a token the read
-half does not hold. An ``RD_ACK`` with the right token is therefore an acknowledge of the present
-episode. An acknowledge that is still in the write half's synchronizers when the read half is
-reset again carries either the old token and is ignored, or the right one, and then the write
-half releases, sees ``RD_REQ`` next and starts a new episode with the other token. In the same
-way the write half restarts when it sees ``RD_REQ`` or an ``RD_ACK`` with the other token in
-``WR_RELEASE``, or any state but ``RD_EXIT`` and ``RD_RUN`` in ``WR_RUN``, so the read half can
-never wait in ``RD_ACK`` for a write pointer of zero while the write half runs. A short extra episode costs a few cycles of both clocks, and no
-entry pushed before it is ever read.
+An acknowledge counts only when it echoes the phase of the present episode, and the read half
+leaves only on a release that names its echo. Every flop of the handshake has an asynchronous
+reset, and both halves reset their phase and echo to 00, so after a reset neither half knows
+which phases are still on their way. Three rules keep an old message from being taken as a
+new one. The write half never picks the echo it sees, so the read half must take the new phase
+from a request of this episode before its acknowledge counts. A release is a code of its own,
+apart from the run code that follows it, so a read half that acknowledged late cannot leave on
+a write half that already runs, and a read half that runs ignores an assert with its own echo.
+Last, after a reset of the write half its old phase can still sit in the two stages of the read
+synchronizer, and the read half may take it after the new phase was picked. The write half
+therefore pings the read half (a bit it toggles whenever the pong, the read half's copy of it,
+comes back) and releases only after it has seen the pong change twice, because the read half
+has then had two edges since the reset and has acted on both old samples.
 
-The two tokens have no reset. A token is only compared while the read half acknowledges, and
-keeping it through a reset means that a write reset moves the assert bit alone. We tried clearing
-both tokens at reset, and the proof then found a read half leaving reset without an episode
-after 66 steps. The read half's state and token change one bit at a time, except that the token
-may change together with the move from ``RD_RUN`` to ``RD_REQ`` and a reset out of ``RD_EXIT``
-moves two state bits. A code the write half catches in passing then costs at most one more
-episode. Because the tokens have no reset, a four-state simulation must give them a value at
-power-up.
+For example, the write half asks for phase 01 and is reset before a slow read half has taken
+it. The read synchronizer still holds that assert, and after its settle the write half sees the
+echo 00 and picks 01 again. The read half then acknowledges 01 from the old sample, which is
+harmless here because the write half has been in reset all along, but the write half cannot
+tell which old samples the read half will still act on until it has seen two pongs.
+
+A write half that sees an acknowledge, a release or a run that is no longer current starts a
+new episode, and a short extra episode costs a few cycles of both clocks. The pings add about
+one write cycle to a reset of the write half, and nothing to a reset of the read half or a
+flush. The read half's state changes one bit at a time, apart from a reset, and a phase taken
+on the move from ``RD_RUN`` to ``RD_REQ`` changes together with it. The echo moves one bit when
+it takes a phase that was picked against it.
+
+The pointers and the storage have no reset. An asynchronous jump of a pointer to zero would
+reach the other half while it still runs, so the handshake clears each pointer instead. The read
+pointer is cleared in ``RD_ACK``, and the write pointer on the edge that sends the release, so
+the read half never sees the release ahead of the cleared pointer. A four-state simulation that
+starts every flop unknown therefore leaves the first reset with every pointer and flag known.
 
 Timestamps
 ----------

@@ -160,9 +160,13 @@ Test                 What it checks
 ===================  =============================================================================
 ``unit-common``      CRC-32 at 4 and 8 bits against a table model, round-robin arbiter against a
                      reference, synchronous FIFO, RAM wrappers in six shapes
-``unit-cdc_fifo``    seven FIFOs at different clock ratios with random traffic, resets and flushes
+``unit-cdc_fifo``    ten FIFOs at different clock ratios with random traffic, resets and flushes
                      of either side alone, order, loss and duplication, nothing crossing in reset,
                      the first transfer after each reset
+``unit-cdc_fifo_x``  the FIFO in Icarus with every flop unknown at the start, as RTL and as a
+                     netlist of Yosys's own gate cells, at twelve clock pairs: both halves
+                     leave the first reset with every output but the read data known, pass three
+                     entries, and do so again after a reset of each half alone
 ``unit-writer``      1,500 frames of 1 to 1,600 bytes at every pace, cell boundaries, allocator
                      running dry at the start and in mid-frame, header done before and after the
                      end, buffer contents and cell chains
@@ -1027,9 +1031,11 @@ inputs sampled at every step of the global formal clock. A clock edge is a step 
 is high after a low step, so either half can stall or run any number of edges ahead of the
 other, and a reset can be asserted or released at any step, inside the reset handshake too and
 between two edges of its own clock. A flop takes the value its input had in the step before its
-edge. Both raw resets are asserted in the first step and are free after it. Entries are one bit
-wide. That is enough, because the harness chooses the data of every entry and can always give
-the entry it follows a value that the others do not have.
+edge. Both raw resets are asserted in the first step and are free after it, so every flop with
+a reset starts from its reset value, which is all the RTL promises. The pointers and the storage
+have no reset and start at any value. Entries are one bit wide. That is enough, because the
+harness chooses the data of every entry and can always give the entry it follows a value that
+the others do not have.
 
 Each ``icn_sync`` is modelled as it is, two flops in the destination clock. The model has no
 metastability beyond that flop delay: a synchronizer bit never resolves late, so the multi-bit
@@ -1052,31 +1058,46 @@ Property            Statement
                     the same time
 ``a_*_cleared``     a half leaves reset with its binary and gray pointers at zero
 ``a_no_stall``      the halves never reach a state that neither leaves without a new reset or
-                    flush: the read half in ``RD_ACK`` with a nonzero write pointer in both its
-                    synchronizer stages, and the write half running with a nonzero pointer while
-                    both stages of its synchronizers show ``RD_ACK`` and a read pointer of zero
+                    flush: no reset or flush, every synchronizer stage equal to its source, neither
+                    half about to change its state, phase, echo or ping at its next edge, and yet
+                    not both running
 ==================  =============================================================================
 
-The ``prove`` task proves every property above. The earlier handshake proved a round trip of a
-ping bit rather than the episode, and ``prove`` failed on it. After a read reset of one step,
+The ``prove`` task checks ``a_visible``, ``a_no_overfill`` and ``a_order``, and the ``episodes``
+task the others. abc pdr proves the two sets faster apart. In one task, three of the order
+properties were still open after 12 minutes at a load average of 20, while alone they took 445
+seconds on an equivalent text (see "Results").
+
+An earlier handshake proved a round trip of a ping bit rather than the episode, and ``prove``
+failed on it. After a read reset of one step,
 between two read clock edges while the write half waited for the echo, the write half released
 on the echo and ``RD_ACK`` still in its synchronizers, started a new episode with the same ping,
 and released again on the old echo. The read half then left reset while the write half ran
-(``a_rd_episode``, 50 steps with the flushes held low), or waited in ``RD_ACK`` for a write
-pointer of zero that never came (``a_no_stall``, 54 steps). With flushes free, abc pdr also
-reached a pop of a discarded entry, a fifth queued entry and a wrong entry popped. The episode
-token (see "FIFO reset handshake" in the microarchitecture) removes both releases on stale
-state, and a write half that sees the read half in ``RD_ACK`` while it runs starts a new
-episode.
+(``a_rd_episode``, 50 steps with the flushes held low). The episode token that followed had no
+reset, and every attempt to reset it failed ``prove``, because the write half could pick a token
+that an old request or release of its own still carried to the read half. The present handshake
+(see "FIFO reset handshake" in the microarchitecture) resets its phase and echo. With the tokens
+simply reset, ``prove`` failed at 71 steps (``a_no_overfill``). On the way to the present rules it
+found four more counterexamples of 58 to 152 steps, each in under two minutes, and in each an
+old request or release, or the run code, was taken as a message of the present episode.
 
-The ``normal`` task adds one assumption to ``prove``: a reset or flush of either half starts
-only while both halves run. The ``short`` task checks the 51 steps of the earlier counterexample
-by BMC with the flushes held low. Both pass, and ``prove`` covers both.
+``a_no_stall`` used to name the one stall of the token handshake, and it failed at 63 steps on
+the present one, in a state that the write half leaves at its next edge. It now describes every
+stall, and a cover (``c_settled_run``) shows that its terms are met together while both halves
+run. A bound on the rounds, of one edge of each clock, within which both halves run again after
+the last reset or flush was tried instead, with 24 rounds of one edge and with 8 rounds of three
+edges. abc pdr had decided neither when it was stopped after 17 and 6 minutes, so that bound is
+checked in simulation only (``a_cdc_progress``).
+
+The ``normal`` task checks every property of the table under one assumption, that a reset or
+flush of either half starts only while both halves run. The ``short`` task checks them to the 51
+steps of the earlier counterexample by BMC with the flushes held low. Both passed on the token
+handshake and were not rerun on the present one. ``prove`` and ``episodes`` together cover both.
 
 The ``cover`` task reaches within 80 steps a full FIFO, a followed entry popped behind three
 others, a push dropped while the read half is in reset, a reset of either half shorter than its
-clock cycle followed by a checked pop, and a raw reset of either half inside the other half's
-handshake followed by a checked pop.
+clock cycle followed by a checked pop, a raw reset of either half inside the other half's
+handshake followed by a checked pop, and ``c_settled_run``.
 
 Arbiters
 ~~~~~~~~
@@ -1111,18 +1132,23 @@ Results
 ~~~~~~~
 
 The run times are wall times on the shared machine at a load average of 8 to 10, from one
-``make formal JOBS=2`` (32 seconds in all) and, for the FIFO's ``prove``, ``normal`` and
-``short`` tasks, from runs on their own. A task proves or reaches all of its properties in one run.
+``make formal JOBS=2`` (32 seconds in all). The FIFO's ``cover`` task passed in a ``make formal``
+restricted to the FIFO's tasks, at a load average of about 20, where ``prove`` then failed (see
+below), and ``episodes`` ran on its own. Its ``normal`` and ``short`` tasks ran on their own on
+the token handshake and were not rerun on the present one. A task proves or reaches all of its
+properties in one run.
 
 ===========================================  ============  ============  =========  ======  =======
 Properties                                   Task          Engine        Depth      Time    Result
 ===========================================  ============  ============  =========  ======  =======
-FIFO, the table above                        ``prove``     abc pdr       unbounded  282 s   proved
+FIFO, ``a_visible``, ``a_no_overfill``,      ``prove``     abc pdr       unbounded  445 s   proved
+``a_order``, on an equivalent earlier text
+FIFO, the other properties of the table      ``episodes``  abc pdr       unbounded  96 s    proved
 FIFO, resets and flushes start while both    ``normal``    abc pdr       unbounded  396 s   proved
-halves run
+halves run, token handshake
 FIFO, flushes held low, to the depth of the  ``short``     smtbmc yices  51         486 s   passes
-earlier counterexample
-FIFO covers                                  ``cover``     smtbmc yices  80         15 s    reached
+earlier counterexample, token handshake
+FIFO covers                                  ``cover``     smtbmc yices  80         26 s    reached
 ``icn_arb_rr``: one-hot grant, only to a     ``prove3``,   abc pdr       unbounded  1 s     proved
 requester, its index, wait of N - 1 grants   ``prove4``
 ``icn_arb_rr``, cover of the wait            ``cover``     smtbmc yices  12         1 s     reached
@@ -1138,11 +1164,16 @@ N + 1 open cycles                            ``fair6``,
 ===========================================  ============  ============  =========  ======  =======
 
 The FIFO's ``prove`` task runs in ``make formal`` with a limit of 15 minutes instead of five.
-Most of its time goes into ``a_visible``, ``a_order`` and ``a_rd_episode``, whose invariants abc
-pdr finds together. It took 282 seconds on its own, and 331 seconds inside the ``make formal`` of
-the last CI rehearsal, past the five-minute limit of the other tasks. With the assertions ORed
-into one output (``abc orpos; pdr``) two runs took 242 and 306 seconds, so that gains nothing
-reliable. ``normal`` and ``short`` are run on their own with ``sby``.
+In the one ``make formal`` run on the present handshake, at a load average of 20 to 28 with
+the machine's memory used up by other jobs, it reached that limit with none of its three
+properties decided, so that run failed. Run on its own right after, at a load average of 8 to 15,
+it had decided none of them after 21 minutes either. The same three properties had been
+proved in 445 seconds, at a load average of 20, on a text of the RTL that differed only in
+writing the read half's next state inline, and Yosys's ``equiv_induct`` shows the two texts
+equivalent. The harness of that run had the round counter in place of the stall terms, which
+the three properties do not read. Because the ``make formal`` run stopped at the failed
+``prove``, the ``episodes`` task was run on its own, and it passed in 96 seconds, within its
+limit of five minutes. ``normal`` and ``short`` are run on their own with ``sby``.
 
 Every property is written again as a concurrent assertion in the bound checker of its unit:
 ``icn_cdc_fifo_order_sva`` in ``icn_cdc_fifo_sva.sv`` (``a_cdc_*``), ``icn_arb_rr_sva.sv``
@@ -1150,10 +1181,12 @@ Every property is written again as a concurrent assertion in the bound checker o
 ``icn_fe_sva.sv``. The raw reset properties of the FIFO were there already
 (``wr_in_reset_on_raw_reset``, ``rd_in_reset_on_raw_reset``). All of them run and pass in
 ``unit-cdc_fifo``, ``unit-common``, ``unit-bqm_pick``, ``unit-bqm``, ``unit-fe``,
-``unit-spur_mac`` and ``unit-trunk_mac`` on seed 1. ``tb_top`` binds them too and elaborates
-with them, but no top-level test has run with them yet. In simulation the FIFO's scoreboard holds
-every queued entry rather than one. The pick's checker is bound with the bound of N - 1 grants
-at every size.
+``unit-spur_mac`` and ``unit-trunk_mac`` on seed 1. ``tb_top`` binds them too, and
+``top-reset_rx_end`` passed with them on the present handshake of the FIFO. The other top-level
+tests have not been run on it. In simulation the FIFO's scoreboard holds
+every queued entry rather than one. In place of ``a_no_stall``, ``a_cdc_progress`` requires both
+halves to run once each clock has had 40 edges since the last reset or flush. The pick's checker
+is bound with the bound of N - 1 grants at every size.
 
 ``unit-cdc_fifo`` also sends the stimulus of the earlier counterexample in two ways. A separate
 FIFO replays the 51 steps of the ``short`` trace, one step per nanosecond, with its
@@ -1210,6 +1243,10 @@ survived. M01 (the acknowledge compare of the FIFO's write half) was reported as
 which failed the target, because its line went when the reset handshake took episode tokens.
 The row then left the table, and ``make mutants`` was run again in the same folder: 40 killed,
 M06 proved equivalent, none survived and none not built.
+
+``make mutants`` has not been run on the present reset handshake of the FIFO. M02 and M03 still
+find their lines in it, and applied by hand they still fail ``unit-cdc_fifo`` (``a_cdc_progress``
+and ``wr_assert_follows_state``).
 
 ===  ==========  =======  ===============  ============================
 Row  Unit        Kind     Test             Result
@@ -1650,8 +1687,9 @@ Timing and synthesis
   given while compiling the 1.37 million cells. The layout build's netlist (684,094 cells, of
   the design with the fit check and counter changes but before the FIFO and pick changes) was
   synthesized for it. Its gate-level run in Icarus had not finished after 50 minutes of CPU time,
-  so the check has no result on any netlist of the present design. The FIFO's episode tokens
-  (see "Checkers and models") are not in that netlist.
+  so the check has no result on any netlist of the present design. The FIFO's present reset
+  handshake is not in that netlist either. ``unit-cdc_fifo_x`` runs the FIFO alone from X as a
+  netlist of Yosys's gate cells.
 * After placement the packet buffer's write enable reached 24 macros across about 400 um with only
   0.21 ns of slack (``make pnr``, before clock tree and routing). Every bank now registers its own
   copy of the access, but the layout build has not been rerun to confirm the gain.
@@ -1727,18 +1765,25 @@ Checkers and models
   when a later learn has changed the same bucket. ``top-reset_rx_end`` keeps the other ports quiet,
   so it never meets this case.
 * The Murphi models were not rerun after the RTL of the merge sublayer and FRER was written.
-* The episode tokens of the FIFO reset handshake (``wr_token_q`` and ``rd_token_q``) have no
-  reset, against the rule that all control state is reset. The proof starts them at any value
-  and holds for every one, but a four-state simulation from X, such as the gate-level check,
-  would start them unknown and never leave reset. With a reset on both tokens the proof fails,
-  because a read half can take a request raised before a flush as its own and leave on a release
-  that its synchronizer still holds (three handshakes with reset tokens were tried, and each
-  failed within 64 steps). The acknowledge must name the request it answers, and that handshake
-  has not been written.
+* The pointers and the storage of the clock-crossing FIFO have no reset, against the rule that
+  all control state is reset. The handshake clears both pointers in every episode before either
+  half leaves reset, because an asynchronous clear would reach the other half while it still
+  runs. ``unit-cdc_fifo_x`` shows that the FIFO leaves its first reset with known outputs when
+  every flop starts unknown, in RTL and in a netlist of Yosys's gate cells. A netlist mapped to
+  ASAP7 cells passed the same twelve cases once with the cells' Verilog models, outside
+  ``make test``. The full-size netlist has not been simulated from X.
+* ``unit-cdc_fifo`` was also run once in Icarus from X, with one declaration of its
+  synchronizer model rewritten for Icarus. Its ten random FIFOs passed every transfer without an
+  error, but the run failed on two checks of the testbench. The replay FIFO never left reset,
+  because its raw write reset is low from time zero and rises before the first write clock
+  edge, so in a four-state simulation its reset synchronizer never sees a reset. And none of the
+  32 short read resets of ``u_pulse_rd_slow`` landed in the acknowledge wait (5 do under
+  Verilator), so its check of that count failed. That run is not part of ``make test``.
 * Metastability in the FIFO reset handshake is simulated only by a synchronizer model that
   resolves one edge late. The formal model of the FIFO has no metastability beyond the
-  synchronizer flops, so the proof never sees the token and the assert bit, or the read state and
-  its token, arrive one edge apart. Only ``unit-cdc_fifo`` covers that.
+  synchronizer flops, so the proof never sees the bits of the assert, release, phase and ping, or
+  of the read state, echo and pong, arrive one edge apart. Only ``unit-cdc_fifo`` covers that.
+  The phase a write half picks after its reset can move two bits at once.
 * The reference model checks a preemptable frame that starts as hold falls only for having
   fitted at some moment after it arrived or after the preemptable frame before it ended, because
   the interface specification lets a frame chosen before hold rose wait behind express frames, a
@@ -1760,8 +1805,13 @@ Checkers and models
 Coverage and CI
 ~~~~~~~~~~~~~~~
 
-* The unbounded proof of the clock-crossing FIFO (``cdc_fifo.sby``, task ``prove``) takes five
-  to six minutes inside ``make formal``, so that task alone has a limit of 15 minutes.
+* The unbounded proof of the clock-crossing FIFO's order properties (``cdc_fifo.sby``, task
+  ``prove``) has not passed on the committed text. It ran past its limit of 15 minutes in the one
+  ``make formal`` run on the present handshake, at a load average of 20 to 28 with no memory left
+  on the machine, so that run failed, and a run on its own had decided nothing after
+  21 minutes. The same properties were proved in 445 seconds on an earlier text that
+  Yosys shows equivalent (see "Formal"). abc pdr's time on this proof varies widely with the load
+  and with small changes of the netlist.
 * The line and branch figures of every file that a unit testbench builds come from the unit
   testbenches only, because ``tb_top`` carries line points only in the files that no unit
   testbench builds (see "Code coverage"). Six RTL files, the top level ``icn_switch`` among them,
