@@ -10,9 +10,23 @@ ICN_FILE_LIST ?= $(ICN_ROOT)/rtl/icn_switch.f
 
 icn_list_words := $(shell sed -e 's://.*::' -e 's:\#.*::' $(ICN_FILE_LIST))
 
+# ICN_UNIT names a line of syn/layout_units: that unit alone is laid out, with the parameters
+# its instance has in the layout build.
+ifneq ($(ICN_UNIT),)
+icn_unit_line := $(shell awk -v unit=$(ICN_UNIT) '$$1 == unit' $(ICN_ROOT)/syn/layout_units)
+ifeq ($(icn_unit_line),)
+$(error unit $(ICN_UNIT) is not listed in syn/layout_units)
+endif
+icn_design := $(word 2,$(icn_unit_line))
+icn_nick   := icn_$(ICN_UNIT)
+else
+icn_design := icn_switch
+icn_nick   := icn_switch_$(ICN_CONFIG)
+endif
+
 export PLATFORM    = asap7
-export DESIGN_NAME = icn_switch
-export DESIGN_NICKNAME = icn_switch_$(ICN_CONFIG)
+export DESIGN_NAME = $(icn_design)
+export DESIGN_NICKNAME = $(icn_nick)
 
 export SYNTH_HDL_FRONTEND   = slang
 export VERILOG_FILES        = $(addprefix $(ICN_ROOT)/,$(filter-out +%,$(icn_list_words)))
@@ -20,8 +34,17 @@ export VERILOG_INCLUDE_DIRS = $(patsubst +incdir+%,$(ICN_ROOT)/%,$(filter +incdi
 export SDC_FILE             = $(ICN_ROOT)/syn/constraint.sdc
 
 # The layout build's ports and table sizes are listed in syn/layout_params, which lint and
-# elaboration read as well.
-ifeq ($(ICN_CONFIG),layout)
+# elaboration read as well. A unit takes its own parameters from syn/layout_units, where a
+# value naming a layout parameter is replaced by that parameter's value, and one naming a
+# parameter that the layout build leaves at full size is dropped.
+ifneq ($(ICN_UNIT),)
+export VERILOG_TOP_PARAMS = $(shell awk -v unit=$(ICN_UNIT) ' \
+    FNR == NR { sub(/\#.*/, ""); if (NF == 2) size[$$1] = $$2; next } \
+    $$1 == unit { for (i = 4; i <= NF; i++) { split($$i, pair, "="); value = pair[2]; \
+        if (value in size) value = size[value]; else if (value ~ /^[A-Z_]+$$/) continue; \
+        printf "%s %s ", pair[1], value } }' \
+    $(ICN_ROOT)/syn/layout_params $(ICN_ROOT)/syn/layout_units)
+else ifeq ($(ICN_CONFIG),layout)
 export VERILOG_TOP_PARAMS = $(shell sed -e 's:\#.*::' $(ICN_ROOT)/syn/layout_params)
 endif
 
@@ -53,15 +76,24 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-# The macros set the die size rather than the standard cells.
+# The switch's macros set its die size rather than the standard cells. A unit's core is sized
+# from its cells and macros at the utilization its line of syn/layout_units gives.
+ifneq ($(ICN_UNIT),)
+export CORE_UTILIZATION = $(word 3,$(icn_unit_line))
+export CORE_MARGIN      = 2
+else
 export DIE_AREA         = 0 0 570 570
 export CORE_AREA        = 5 5 565 565
+endif
 export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY    = 0.60
 
 # Repair buffers can land in the narrow channels between macros, which have no rows, and
 # the nearest row may be past the default reach of detailed placement.
 export DETAIL_PLACEMENT_ARGS = -max_displacement {40 30}
+
+# Routed nets and per-corner slack for syn/pnr_report.py
+export POST_FINAL_REPORT_TCL = $(ICN_ROOT)/syn/layout_summary.tcl
 
 export NUM_CORES ?= $(shell nproc)
 export TMPDIR    ?= /tmp

@@ -5,17 +5,19 @@ set clk_period 2500
 set mii_period 400000
 set gmii_period 8000
 
-# Core clock and APB
-create_clock -name clk_core -period $clk_period [get_ports clk_core]
+# Core clock
+# The same file constrains a unit laid out alone, whose core clock port is clk unless it is a
+# port unit. Only the switch itself has both clk_core and the APB ports.
+set icn_unit [expr {[llength [get_ports -quiet clk_core]] == 0 ||
+                    [llength [get_ports -quiet apb_psel]] == 0}]
+set core_clock_port [get_ports -quiet clk_core]
+if {[llength $core_clock_port] == 0} {
+  set core_clock_port [get_ports clk]
+}
+create_clock -name clk_core -period $clk_period $core_clock_port
 
-set core_inputs [get_ports {apb_psel apb_penable apb_pwrite apb_paddr* apb_pwdata* apb_pstrb*}]
-set core_outputs [get_ports {apb_prdata* apb_pready apb_pslverr irq ptp_*}]
-
-# The APB master and the time bus users get 30% of the cycle outside the block.
-set_input_delay -clock clk_core -max 750 $core_inputs
-set_input_delay -clock clk_core -min 50 $core_inputs
-set_output_delay -clock clk_core -max 750 $core_outputs
-set_output_delay -clock clk_core -min 0 $core_outputs
+# Ports given their own constraints below, kept out of the core port lists
+set line_ports {}
 
 # Line clocks
 # Every spur and trunk has its own receive and transmit clock, so each port bit gets its
@@ -25,6 +27,18 @@ proc line_port {name index} {
   set port [get_ports -quiet "$name\[$index\]"]
   if {[llength $port] == 0} {
     set port [get_ports $name]
+  }
+  return $port
+}
+
+# Inside a port unit the line resets are rst_rx_n and rst_tx_n.
+proc reset_port {name unit_name index} {
+  set port [get_ports -quiet "$name\[$index\]"]
+  if {[llength $port] == 0} {
+    set port [get_ports -quiet $name]
+  }
+  if {[llength $port] == 0} {
+    set port [get_ports $unit_name]
   }
   return $port
 }
@@ -59,8 +73,9 @@ foreach index [line_indices mii_rx_clk] {
                 [line_port mii_rx_er $index]]
   set_input_delay -clock $clock -max [expr {$mii_period - 10000}] $inputs
   set_input_delay -clock $clock -min 10000 $inputs
-  set_input_delay -clock $clock -max 10000 [line_port rst_spur_rx_n $index]
-  set_input_delay -clock $clock -min 0 [line_port rst_spur_rx_n $index]
+  lappend line_ports {*}$inputs [line_port mii_rx_clk $index] [reset_port rst_spur_rx_n rst_rx_n $index]
+  set_input_delay -clock $clock -max 10000 [reset_port rst_spur_rx_n rst_rx_n $index]
+  set_input_delay -clock $clock -min 0 [reset_port rst_spur_rx_n rst_rx_n $index]
   lappend line_groups $clock
 }
 
@@ -71,8 +86,9 @@ foreach index [line_indices mii_tx_clk] {
                  [line_port mii_tx_er $index]]
   set_output_delay -clock $clock -max [expr {$mii_period - 25000}] $outputs
   set_output_delay -clock $clock -min 0 $outputs
-  set_input_delay -clock $clock -max 10000 [line_port rst_spur_tx_n $index]
-  set_input_delay -clock $clock -min 0 [line_port rst_spur_tx_n $index]
+  lappend line_ports {*}$outputs [line_port mii_tx_clk $index] [reset_port rst_spur_tx_n rst_tx_n $index]
+  set_input_delay -clock $clock -max 10000 [reset_port rst_spur_tx_n rst_tx_n $index]
+  set_input_delay -clock $clock -min 0 [reset_port rst_spur_tx_n rst_tx_n $index]
   lappend line_groups $clock
 }
 
@@ -86,8 +102,9 @@ foreach index [line_indices gmii_rx_clk] {
                 [line_port gmii_rx_er $index]]
   set_input_delay -clock $clock -max [expr {$gmii_period - 2000}] $inputs
   set_input_delay -clock $clock -min 0 $inputs
-  set_input_delay -clock $clock -max 1000 [line_port rst_trunk_rx_n $index]
-  set_input_delay -clock $clock -min 0 [line_port rst_trunk_rx_n $index]
+  lappend line_ports {*}$inputs [line_port gmii_rx_clk $index] [reset_port rst_trunk_rx_n rst_rx_n $index]
+  set_input_delay -clock $clock -max 1000 [reset_port rst_trunk_rx_n rst_rx_n $index]
+  set_input_delay -clock $clock -min 0 [reset_port rst_trunk_rx_n rst_rx_n $index]
   lappend line_groups $clock
 }
 
@@ -102,19 +119,51 @@ foreach index [line_indices gmii_tx_clk] {
                  [line_port gmii_tx_er $index]]
   set_output_delay -clock $forwarded -max 2500 $outputs
   set_output_delay -clock $forwarded -min -500 $outputs
-  set_input_delay -clock $clock -max 1000 [line_port rst_trunk_tx_n $index]
-  set_input_delay -clock $clock -min 0 [line_port rst_trunk_tx_n $index]
+  lappend line_ports {*}$outputs $source [line_port gmii_gtx_clk $index] \
+    [reset_port rst_trunk_tx_n rst_tx_n $index]
+  set_input_delay -clock $clock -max 1000 [reset_port rst_trunk_tx_n rst_tx_n $index]
+  set_input_delay -clock $clock -min 0 [reset_port rst_trunk_tx_n rst_tx_n $index]
   lappend line_groups [list $clock $forwarded]
 }
 
-# Reset inputs
-set_input_delay -clock clk_core -max 1000 [get_ports rst_core_n]
-set_input_delay -clock clk_core -min 0 [get_ports rst_core_n]
+# Core ports
+# The APB master and the time bus users get 30% of the cycle outside the block. A unit laid
+# out alone gives every other unit the same budget, because its neighbours launch and capture
+# on flops near their ports.
+set handled [list [get_full_name $core_clock_port]]
+foreach port $line_ports {
+  lappend handled [get_full_name $port]
+}
+set core_inputs {}
+foreach port [all_inputs] {
+  if {[get_full_name $port] ni $handled} {
+    lappend core_inputs $port
+  }
+}
+set core_outputs {}
+foreach port [all_outputs] {
+  if {[get_full_name $port] ni $handled} {
+    lappend core_outputs $port
+  }
+}
+set_input_delay -clock clk_core -max 750 $core_inputs
+set_input_delay -clock clk_core -min 50 $core_inputs
+set_output_delay -clock clk_core -max 750 $core_outputs
+set_output_delay -clock clk_core -min 0 $core_outputs
 
-# Every reset port is asynchronous and reaches only the clear pins of icn_reset_sync, whose
-# release is retimed to its own clock, so recovery and removal from the port are not timed.
-set_false_path -from [get_ports {rst_core_n rst_spur_rx_n* rst_spur_tx_n*}]
-set_false_path -from [get_ports {rst_trunk_rx_n* rst_trunk_tx_n*}]
+# Reset inputs
+# Every reset port of the switch is asynchronous and reaches only the clear pins of
+# icn_reset_sync, whose release is retimed to its own clock, so recovery and removal from the
+# port are not timed. Inside the switch the core reset of a unit comes from such a flop and is
+# timed as a core input, while a port unit's line resets still go straight to icn_reset_sync.
+if {$icn_unit} {
+  set_false_path -from [get_ports -quiet {rst_rx_n rst_tx_n}]
+} else {
+  set_input_delay -clock clk_core -max 1000 [get_ports rst_core_n]
+  set_input_delay -clock clk_core -min 0 [get_ports rst_core_n]
+  set_false_path -from [get_ports {rst_core_n rst_spur_rx_n* rst_spur_tx_n*}]
+  set_false_path -from [get_ports {rst_trunk_rx_n* rst_trunk_tx_n*}]
+}
 
 # Clock domain crossings
 # Every clock is asynchronous to every other. Data crosses only through the gray-coded

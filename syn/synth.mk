@@ -49,11 +49,27 @@ synth: flow-home
 synth-sta: flow-home
 	$(syn_sta)
 
-# Layout build (4 spurs, 1 trunk). It runs for many hours, so CI never starts it.
+# Layout of the layout build (4 spurs, 1 trunk), one unit at a time with the sizes of
+# syn/layout_units. It runs for hours, so CI never starts it. PNR_UNITS selects units. The flow
+# is not written for a parallel make, so each run gets a make of its own.
+PNR_UNITS ?= $(shell awk '!/^\#/ && NF { print $$1 }' syn/layout_units)
+PNR_JOBS  ?= 2
+PNR_CORES ?= 4
+
 pnr: flow-home
 	$(call syn_snapshot,$(PNR_BUILD))
-	$(call syn_orfs,$(PNR_BUILD),layout,)
-	$(call syn_orfs,$(PNR_BUILD),layout,elapsed)
+	rm -f $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/flow.rc)
+	-$(MAKE) --no-print-directory -j$(PNR_JOBS) $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/flow.rc)
+	python3 syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS) > $(PNR_BUILD)/summary.txt; \
+	    rc=$$?; cat $(PNR_BUILD)/summary.txt; exit $$rc
+
+$(PNR_BUILD)/%/flow.rc:
+	@mkdir -p $(@D)
+	@echo "layout of $* started"
+	@cd $(@D) && TMPDIR=/tmp MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(PNR_BUILD)/src/syn/config.mk WORK_HOME=$(@D) ICN_UNIT=$* \
+	    NUM_CORES=$(PNR_CORES) > flow.log 2>&1; echo $$? > flow.rc
+	@echo "layout of $* ended with status $$(cat $@)"
 
 # Gate-level reset check on the netlist of make synth, or with GATE_CONFIG=layout on the layout
 # build's netlist from make pnr, which Icarus can hold in memory

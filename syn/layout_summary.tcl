@@ -1,0 +1,27 @@
+# Routed nets and the slack of every corner, after the flow's final extraction
+
+set block [ord::get_db_block]
+set nets 0
+set routed 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] != "NULL"} {
+    incr routed
+  }
+}
+
+set out [open $::env(REPORTS_DIR)/6_layout_summary.rpt w]
+puts $out "nets $nets routed $routed"
+foreach corner $::env(CORNERS) {
+  puts $out [format "corner %s setup_ws %.1f setup_tns %.1f hold_ws %.1f" $corner \
+    [sta::worst_slack -max -corner $corner] \
+    [sta::total_negative_slack -max -corner $corner] \
+    [sta::worst_slack -min -corner $corner]]
+}
+close $out

@@ -1,0 +1,68 @@
+#!/usr/bin/env python3
+"""Print the layout figures of each unit run by make pnr, and fail unless every unit is clean."""
+
+import json
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+
+
+def figures(run):
+    base = Path(run)
+    logs = next(base.glob("logs/asap7/*/base"))
+    reports = next(base.glob("reports/asap7/*/base"))
+    route = json.loads((logs / "5_2_route.json").read_text())
+    final = json.loads((logs / "6_report.json").read_text())
+    lines = (reports / "6_layout_summary.rpt").read_text().splitlines()
+
+    row = {"drc": int(route["detailedroute__route__drc_errors"])}
+    # The standard-cell count holds the tap cells but not the fill.
+    cells = final["finish__design__instance__count__stdcell"]
+    row["cells"] = int(cells - final.get("finish__design__instance__count__class:tap_cell", 0))
+    row["macros"] = int(final["finish__design__instance__count__macros"])
+    row["area"] = float(final["finish__design__instance__area"])
+    row["util"] = 100.0 * float(final["finish__design__instance__utilization"])
+
+    match = re.fullmatch(r"nets (\d+) routed (\d+)", lines[0])
+    if not match:
+        raise ValueError(f"cannot parse '{lines[0]}'")
+    row["nets"], row["routed"] = int(match[1]), int(match[2])
+    for line in lines[1:]:
+        match = re.fullmatch(
+            r"corner (\w+) setup_ws (-?[\d.]+) setup_tns (-?[\d.]+) hold_ws (-?[\d.]+)", line)
+        if not match:
+            raise ValueError(f"cannot parse '{line}'")
+        row[match[1]] = tuple(float(value) for value in match.group(2, 3, 4))
+    for corner in CORNERS:
+        if corner not in row:
+            raise ValueError(f"no figures for corner {corner}")
+    return row
+
+
+def main():
+    build = Path(sys.argv[1])
+    print(f"{'unit':<12} {'cells':>7} {'macros':>6} {'area um2':>9} {'util %':>6} "
+          f"{'nets':>7} {'routed':>7} {'DRC':>4}  "
+          + "  ".join(f"{c} setup ws/tns, hold ws (ps)" for c in CORNERS))
+    clean = True
+    for unit in sys.argv[2:]:
+        try:
+            row = figures(build / unit)
+        except (OSError, StopIteration, KeyError, ValueError, IndexError) as error:
+            print(f"{unit:<12} no result: {type(error).__name__} {error}")
+            clean = False
+            continue
+        slacks = "  ".join(f"{row[c][0]:9.1f} {row[c][1]:10.1f} {row[c][2]:7.1f}"
+                           for c in CORNERS)
+        print(f"{unit:<12} {row['cells']:7d} {row['macros']:6d} {row['area']:9.1f} "
+              f"{row['util']:6.1f} {row['nets']:7d} {row['routed']:7d} {row['drc']:4d}  {slacks}")
+        if row["drc"] or row["routed"] != row["nets"] or \
+                any(min(row[c][0], row[c][2]) < 0 for c in CORNERS):
+            clean = False
+    sys.exit(0 if clean else 1)
+
+
+if __name__ == "__main__":
+    main()
