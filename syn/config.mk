@@ -81,6 +81,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 ifneq ($(ICN_UNIT),)
 export CORE_UTILIZATION = $(word 3,$(icn_unit_line))
 export CORE_MARGIN      = 2
+# Units have thousands of ports on a small die, so pins may sit on every track.
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 else
 export DIE_AREA         = 0 0 570 570
 export CORE_AREA        = 5 5 565 565
