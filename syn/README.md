@@ -2,8 +2,8 @@
 
 The switch is built with OpenROAD-flow-scripts on the ASAP7 PDK, with the core clock at
 400 MHz. We synthesize the full-size switch (12 spurs, 2 trunks) to check timing at the slow
-corner, and we lay out a smaller configuration (4 spurs, 1 trunk) with smaller stream tables,
-whose parameters are listed in `syn/layout_params`. Both builds read the same
+corner, and we lay out a smaller configuration (4 spurs, 1 trunk) with smaller tables, whose
+parameters are listed in `syn/layout_params`, one unit at a time. Both builds read the same
 `syn/config.mk` and `syn/constraint.sdc`, and `FLOW_HOME` must point to the flow folder of
 OpenROAD-flow-scripts.
 
@@ -11,7 +11,7 @@ OpenROAD-flow-scripts.
 | --- | --- | --- |
 | `make synth` | full-size synthesis, then slow-corner timing with OpenSTA | `build/synth` |
 | `make synth-sta` | timing again on the last netlist | `build/synth/sta` |
-| `make pnr` | layout build through to the final GDS (several hours, never in CI) | `build/pnr` |
+| `make pnr` | layout of the layout build unit by unit, each to its final GDS (hours, never in CI) | `build/pnr` |
 | `make synth-units` | synthesis and slow-corner timing of each core unit alone (minutes per unit) | `build/synth-units` |
 | `make gate` | gate-level reset and flood check of the `make synth` netlist in Icarus Verilog | `build/gate` |
 
@@ -263,18 +263,46 @@ disagree. The file holds these values.
 
 The microarchitecture document (Table sizes) gives the reason for each value.
 
-Its die is 570 um square with a 5 um margin to the core. The macros set this size. The
-figures that follow were counted before the stream tables shrank, which removed the four
-register files of the meters. There were 37 `fakeram7_2048x39` (24 for the packet buffer) and
-9 `fakeregfile_128x64`, each with a 2 um halo, and together they filled about half of the core.
-The build is complete when every net is routed, DRC is clean, and setup
-and hold slack is non-negative at both the slow (WC) and fast (BC) corners. The macros
-have no GDS, so `GDS_ALLOW_EMPTY` lets the final merge go through without them.
+## Layout
+
+The whole layout build is still far past what routes on this machine (about 30,000 cells an
+hour, and 60,000 cells in 18 GB), because each of its six schedulers alone is about 50,000 cells.
+`make pnr` therefore lays it out unit by unit. Every unit instantiated by `icn_switch` is listed
+in `syn/layout_units` with the parameters its instance has in the layout build and a core
+utilization, and the flow runs once per unit from the same `syn/config.mk` and
+`syn/constraint.sdc`. `ICN_UNIT` selects the unit, the unit's module becomes the design, and the
+core is sized from its cells and macros. Units of one kind differ only in their port number, so
+one instance stands for all of them (spur 0 for the spur ports, writers, readers and the spur
+schedulers). The wiring at the top, with the small modules that synthesis flattens into it, is
+not laid out.
+
+The SDC constrains a unit the way the top's APB ports are constrained. Its core clock is `clk`
+(or `clk_core` in a port unit), every other input and output gets 750 ps outside the unit, that
+is 30% of the cycle, with minimum delays of 50 and 0 ps, and a port unit's line ports keep their
+MII or GMII clocks and delays. The line resets of a port unit go straight to `icn_reset_sync` and
+are false paths as at the top. A unit has thousands of ports on a small die, so pins may sit on
+every track (`PLACE_PINS_ARGS`). The first try with the default spacing of two tracks stopped
+in pin placement on `icn_fe`, whose 3,148 pins did not fit.
+
+A unit passes when every net is routed, the router reports no DRC violation, and setup and
+hold slack are non-negative at both the slow (WC) and fast (BC) corners after extraction.
+`syn/layout_summary.tcl` runs at the end of the flow and writes the routed nets and each
+corner's slack, and `syn/pnr_report.py` reads that file and the flow's metrics and prints one
+line per unit to `build/pnr/summary.txt`. It fails on a missing report, a line it cannot parse,
+or a unit that does not pass. `PNR_UNITS` selects units, `PNR_JOBS` runs several at once and
+`PNR_CORES` sets the threads of each.
 
 The macro placer leaves channels of about 4 um between macros, which hold no standard-cell
 rows. A buffer that timing repair drops into such a channel must travel further than the
 default reach of detailed placement, so `DETAIL_PLACEMENT_ARGS` lets a cell move up to
 40 um sideways and 30 um up or down.
+
+### Layout results
+
+These units were laid out by `make pnr` (with `PNR_UNITS` set) on a machine shared with other
+builds, several at a time. Cells exclude fill and tap cells, and slacks are in ps.
+
+@@LAYOUT_TABLE@@
 
 ## Gate-level check
 
