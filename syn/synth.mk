@@ -8,6 +8,7 @@ SYN_CORES ?= $(shell nproc)
 
 SYN_BUILD := $(abspath $(BUILD))/synth
 PNR_BUILD := $(abspath $(BUILD))/pnr
+SYNL_BUILD := $(abspath $(BUILD))/synth-layout
 
 # Each flow runs on its own copy of rtl/ and syn/, taken when the run starts.
 define syn_snapshot
@@ -22,7 +23,7 @@ define syn_orfs
 	    ICN_CONFIG=$(2) NUM_CORES=$(SYN_CORES) $(3)
 endef
 
-.PHONY: synth synth-sta pnr gate flow-home
+.PHONY: synth synth-sta synth-layout pnr gate flow-home
 
 flow-home:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" \
@@ -70,6 +71,11 @@ $(PNR_BUILD)/%/flow.rc:
 	    DESIGN_CONFIG=$(PNR_BUILD)/src/syn/config.mk WORK_HOME=$(@D) ICN_UNIT=$* \
 	    NUM_CORES=$(PNR_CORES) > flow.log 2>&1; echo $$? > flow.rc
 	@echo "layout of $* ended with status $$(cat $@)"
+
+# Layout build, synthesis only, for the gate-level check
+synth-layout: flow-home
+	$(call syn_snapshot,$(SYNL_BUILD))
+	$(call syn_orfs,$(SYNL_BUILD),layout,clean_synth synth)
 
 # Gate-level reset check on the netlist of make synth, or with GATE_CONFIG=layout on the layout
 # build's netlist from make pnr, which Icarus can hold in memory
