@@ -77,24 +77,23 @@ synth-layout: flow-home
 	$(call syn_snapshot,$(SYNL_BUILD))
 	$(call syn_orfs,$(SYNL_BUILD),layout,clean_synth synth)
 
-# Gate-level reset check on the netlist of make synth, or with GATE_CONFIG=layout on the layout
-# build's netlist from make pnr, which Icarus can hold in memory
-GATE_CONFIG ?= full
-GATE_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
-             $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+# Gate-level check of the netlist of make synth, or with GATE_CONFIG=layout of make synth-layout.
+# Compile and run are each held to GATE_MEMORY (kB of address space), and the run to
+# GATE_TIMEOUT seconds.
+GATE_CONFIG  ?= full
+GATE_MEMORY  ?= 8000000
+GATE_TIMEOUT ?= 5400
+GATE_BUILD   := $(abspath $(BUILD))/gate-$(GATE_CONFIG)
 gate_netlist_full   = $(SYN_BUILD)/results/asap7/icn_switch_full/base/1_2_yosys.v
-gate_netlist_layout = $(PNR_BUILD)/results/asap7/icn_switch_layout/base/1_2_yosys.v
+gate_netlist_layout = $(SYNL_BUILD)/results/asap7/icn_switch_layout/base/1_2_yosys.v
+GATE_NETLIST ?= $(gate_netlist_$(GATE_CONFIG))
 gate_params_layout  = $(foreach name,NUM_SPUR NUM_TRUNK,-P tb_gate.$(name)=$(shell \
                           awk '$$1 == "$(name)" { print $$2 }' syn/layout_params))
 
 gate: flow-home
-	mkdir -p $(BUILD)/gate
-	$(IVERILOG) -g2012 -o $(BUILD)/gate/tb_gate.vvp -s tb_gate $(gate_params_$(GATE_CONFIG)) \
-	    dv/gate/tb_gate.v $(gate_netlist_$(GATE_CONFIG)) \
-	    rtl/macros/fakeram7_2048x39.v rtl/macros/fakeregfile_128x64.v $(GATE_CELLS) \
-	    > $(BUILD)/gate/build.log 2>&1 || (tail -20 $(BUILD)/gate/build.log; exit 1)
-	cd $(BUILD)/gate && $(VVP) -n tb_gate.vvp > run.log 2>&1; rc=$$?; \
-	    tail -5 run.log; grep -q '^TEST PASSED' run.log && [ $$rc -eq 0 ]
+	GATE_CELL_DIR=$(FLOW_HOME)/platforms/asap7/verilog/stdcell GATE_MEMORY=$(GATE_MEMORY) \
+	    GATE_TIMEOUT=$(GATE_TIMEOUT) IVERILOG=$(IVERILOG) VVP=$(VVP) \
+	    dv/gate/run_icarus.sh $(GATE_BUILD) $(GATE_NETLIST) $(gate_params_$(GATE_CONFIG))
 
 # Unit-level synthesis and timing, one unit at a time, outside CI
 # Each unit is named with its instance in icn_switch. A port unit is taken from a trunk.

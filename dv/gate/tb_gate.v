@@ -12,12 +12,14 @@ module tb_gate #(
   localparam GMII_HALF = 4.0;
   localparam RESET_NS = 2000;
   localparam SETTLE_NS = 10000;
-  localparam CHECK_NS = 5000;
   localparam READY_LIMIT = 40000;
   localparam [31:0] ID_VALUE = 32'h49434E54;
   localparam FRAME_LEN = 64;
   localparam WIRE_LEN = FRAME_LEN + 8;
   localparam FLOOD_NS = 8000;
+  localparam REPEAT_NS = 2000;
+  localparam RECOVERY_CYCLES = 16;
+  localparam PROGRESS_NS = 1000;
 
   // Clocks
   reg clk_core = 1'b0;
@@ -122,28 +124,65 @@ module tb_gate #(
   );
 
   // Output checks
+  localparam NUM_CONTROL = 9;
+
   integer errors = 0;
   reg checking = 1'b0;
+  wire [NUM_CONTROL-1:0] control_unknown = {
+    ^mii_tx_en === 1'bx,
+    ^mii_tx_er === 1'bx,
+    ^gmii_tx_en === 1'bx,
+    ^gmii_tx_er === 1'bx,
+    ^apb_pready === 1'bx,
+    ^apb_pslverr === 1'bx,
+    ^irq === 1'bx,
+    ^ptp_pps === 1'bx,
+    ^ptp_time_valid === 1'bx
+  };
+  reg [8*16-1:0] control_name[0:NUM_CONTROL-1];
+  integer unknown_cycles[0:NUM_CONTROL-1];
+  integer unknown_first[0:NUM_CONTROL-1];
+  integer unknown_last[0:NUM_CONTROL-1];
+  integer output_index;
 
-  task report_unknown;
-    input [8*16-1:0] name;
-    begin
-      errors = errors + 1;
-      if (errors <= 10) $display("ERROR %0t ns: %0s has unknown bits", $time, name);
-    end
-  endtask
+  initial begin
+    control_name[8] = "mii_tx_en";
+    control_name[7] = "mii_tx_er";
+    control_name[6] = "gmii_tx_en";
+    control_name[5] = "gmii_tx_er";
+    control_name[4] = "apb_pready";
+    control_name[3] = "apb_pslverr";
+    control_name[2] = "irq";
+    control_name[1] = "ptp_pps";
+    control_name[0] = "ptp_time_valid";
+    for (output_index = 0; output_index < NUM_CONTROL; output_index = output_index + 1)
+      unknown_cycles[output_index] = 0;
+  end
 
   always @(posedge clk_core) begin
-    if (checking) begin
-      if (^mii_tx_en === 1'bx) report_unknown("mii_tx_en");
-      if (^mii_tx_er === 1'bx) report_unknown("mii_tx_er");
-      if (^gmii_tx_en === 1'bx) report_unknown("gmii_tx_en");
-      if (^gmii_tx_er === 1'bx) report_unknown("gmii_tx_er");
-      if (^apb_pready === 1'bx) report_unknown("apb_pready");
-      if (^apb_pslverr === 1'bx) report_unknown("apb_pslverr");
-      if (^irq === 1'bx) report_unknown("irq");
-      if (^ptp_pps === 1'bx) report_unknown("ptp_pps");
-      if (^ptp_time_valid === 1'bx) report_unknown("ptp_time_valid");
+    if (checking && control_unknown != {NUM_CONTROL{1'b0}}) begin
+      for (output_index = 0; output_index < NUM_CONTROL; output_index = output_index + 1) begin
+        if (control_unknown[output_index]) begin
+          if (unknown_cycles[output_index] == 0) begin
+            errors = errors + 1;
+            unknown_first[output_index] = $time;
+            $display("ERROR %0d ns: %0s has unknown bits", $time, control_name[output_index]);
+          end
+          unknown_cycles[output_index] = unknown_cycles[output_index] + 1;
+          unknown_last[output_index]   = $time;
+        end
+      end
+    end
+  end
+
+  // Progress, flushed so that a long run shows how far it got
+  reg [8*16-1:0] step = "reset";
+
+  initial begin
+    forever begin
+      #(PROGRESS_NS);
+      $display("%0d ns: %0s, %0d errors", $time, step, errors);
+      $fflush;
     end
   end
 
@@ -205,42 +244,70 @@ module tb_gate #(
     end
   end
 
-  // Sequence
+  // APB read
+  // An unknown pready is already an error of the output check, so the wait ends there rather
+  // than at the limit.
   integer cycles;
+  reg read_ok;
+  reg read_error;
+  reg [31:0] read_data;
+
+  task apb_read;
+    input [15:0] address;
+    output [31:0] data;
+    begin
+      @(negedge clk_core);
+      apb_psel  = 1'b1;
+      apb_paddr = address;
+      @(negedge clk_core) apb_penable = 1'b1;
+      cycles = 0;
+      @(posedge clk_core);
+      while (apb_pready === 1'b0 && cycles < READY_LIMIT) begin
+        cycles = cycles + 1;
+        @(posedge clk_core);
+      end
+      read_ok = apb_pready === 1'b1;
+      read_error = apb_pslverr;
+      data = apb_prdata;
+      if (!read_ok) begin
+        errors = errors + 1;
+        $display("ERROR: read of %h, pready %b after %0d wait cycles", address, apb_pready,
+                 cycles);
+      end
+      @(negedge clk_core);
+      apb_psel    = 1'b0;
+      apb_penable = 1'b0;
+    end
+  endtask
+
+  // Sequence
+  localparam [15:0] TRUNK0_MIB = 16'h2000 + 12 * 16'h100;
+  integer flood_ns;
+  integer counter;
+  integer port;
 
   initial begin
     #(RESET_NS);
     @(negedge clk_core) rst_n = 1'b1;
+    step = "settle";
     #(SETTLE_NS);
     @(negedge clk_core) checking = 1'b1;
-    #(CHECK_NS);
 
     // The ID register answers once the init walk is over.
-    @(negedge clk_core);
-    apb_psel  = 1'b1;
-    apb_paddr = 16'h0000;
-    @(negedge clk_core) apb_penable = 1'b1;
-    cycles = 0;
-    @(posedge clk_core);
-    while (apb_pready !== 1'b1 && cycles < READY_LIMIT) begin
-      cycles = cycles + 1;
-      @(posedge clk_core);
-    end
-    if (apb_pready !== 1'b1) begin
+    step = "ID read";
+    apb_read(16'h0000, read_data);
+    if (read_ok && (read_data !== ID_VALUE || read_error !== 1'b0)) begin
       errors = errors + 1;
-      $display("ERROR: no pready within %0d cycles", READY_LIMIT);
-    end else if (apb_prdata !== ID_VALUE || apb_pslverr !== 1'b0) begin
-      errors = errors + 1;
-      $display("ERROR: ID read returned %h, pslverr %b", apb_prdata, apb_pslverr);
-    end else begin
-      $display("ID read %h after %0d wait cycles", apb_prdata, cycles);
+      $display("ERROR: ID read returned %h, pslverr %b", read_data, read_error);
+    end else if (read_ok) begin
+      $display("ID read %h after %0d wait cycles", read_data, cycles);
     end
-    @(negedge clk_core);
-    apb_psel    = 1'b0;
-    apb_penable = 1'b0;
 
     // Flood: one frame into trunk 0, sent whole on trunk 1, started on every spur
-    @(negedge gmii_rx_clk[0]);
+    // A frame that starts within 16 receive clock cycles of the walk's end may be lost, and the
+    // ID read ends with the walk, so we wait twice that.
+    step = "flood";
+    repeat (2 * RECOVERY_CYCLES) @(negedge gmii_rx_clk[0]);
     for (i = 0; i < WIRE_LEN; i = i + 1) begin
       trunk_rx_dv = 1'b1;
       trunk_rxd   = wire_bytes[i];
@@ -248,7 +315,30 @@ module tb_gate #(
     end
     trunk_rx_dv = 1'b0;
     trunk_rxd   = 8'h00;
-    #(FLOOD_NS);
+
+    // The wait ends early once every copy is seen, but still leaves time for a second copy.
+    flood_ns = 0;
+    while (flood_ns < FLOOD_NS &&
+           !(spur_started === {NUM_SPUR{1'b1}} && (NUM_TRUNK < 2 || trunk_frames > 0))) begin
+      #(100);
+      flood_ns = flood_ns + 100;
+    end
+    if (flood_ns < FLOOD_NS) $display("copies seen within %0d ns of the frame", flood_ns);
+    step = "repeat watch";
+    #(REPEAT_NS);
+
+    // Every present port has left its receive and transmit resets.
+    step = "port status";
+    for (port = 0; port < 12 + NUM_TRUNK; port = port + 1) begin
+      if (port < NUM_SPUR || port >= 12) begin
+        apb_read(16'h1000 + 16'h40 * port + 16'h0C, read_data);
+        if (read_ok && (read_data[3:2] !== 2'b00 || read_error !== 1'b0)) begin
+          errors = errors + 1;
+          $display("ERROR: port %0d PORT_STATUS %h, still in reset", port, read_data);
+        end
+      end
+    end
+
     // a build with one trunk has no second trunk to carry the frame whole
     if (NUM_TRUNK < 2) begin
       $display("NOTE: one trunk, so only the spurs' copies are checked");
@@ -268,10 +358,32 @@ module tb_gate #(
       $display("ERROR: spurs that started the flooded frame: %b", spur_started);
     end
 
+    // Receive counters of trunk 0, to show where a lost frame went
+    if (errors != 0) begin
+      apb_read(TRUNK0_MIB, read_data);
+      $display("trunk 0 RX_FRAMES %0d", read_data);
+      for (counter = 33; counter < 55; counter = counter + 1) begin
+        apb_read(TRUNK0_MIB + 4 * counter, read_data);
+        if (read_data !== 32'd0) $display("trunk 0 drop reason %0d: %0d", counter - 32, read_data);
+      end
+    end
+
+    // Unknown control outputs, with the values they ended on
+    for (output_index = NUM_CONTROL - 1; output_index >= 0; output_index = output_index - 1) begin
+      if (unknown_cycles[output_index] != 0)
+        $display("unknown: %0s in %0d cycles, %0d to %0d ns", control_name[output_index],
+                 unknown_cycles[output_index], unknown_first[output_index],
+                 unknown_last[output_index]);
+    end
+    $display("end values: mii_tx_en %b, mii_tx_er %b, gmii_tx_en %b, gmii_tx_er %b", mii_tx_en,
+             mii_tx_er, gmii_tx_en, gmii_tx_er);
+    $display("end values: pready %b, pslverr %b, irq %b, pps %b, time_valid %b", apb_pready,
+             apb_pslverr, irq, ptp_pps, ptp_time_valid);
     if (^{mii_txd, gmii_txd, ptp_time_sec, ptp_time_ns} === 1'bx)
       $display("NOTE: data outputs still hold unknown bits");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
+    $fflush;
     $finish;
   end
 
