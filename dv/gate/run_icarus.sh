@@ -19,13 +19,14 @@ fail() {
 
 [ -f "$netlist" ] || fail "no netlist at $netlist"
 mkdir -p "$out/cells"
-rm -f "$out/summary.txt" "$out/run.log" "$out/progress.log" "$out/compile.time" "$out/run.time" "$out/tb_gate.vvp"
+rm -f "$out/summary.txt" "$out/run.log" "$out/progress.log" "$out/compile.time" \
+  "$out/run.time" "$out/tb_gate.vvp"
 
 # Function-only cell models
 # The timing section of every ASAP7 model (specify block, timing checks and the gates that
 # only feed their conditions) is dropped, and the delayed copies of the pins become the pins.
-# Icarus ignores the timing checks anyway, but the extra gates toggle with every clock edge
-# and the specify paths double the memory of the compile.
+# Icarus ignores the timing checks anyway, but the extra gates toggle with every clock edge,
+# and with them the layout netlist did not compile within 8 GB.
 for model in "$cell_dir"/*RVT*.v; do
   name=$(basename "$model")
   sed -e '/\/\/ Timing$/,/endspecify/d' -e '/^\twire delayed_/d' -e 's/delayed_//g' \
@@ -81,7 +82,7 @@ while kill -0 "$time_pid" 2> /dev/null; do
     last_sample=$now
     cpu=$(awk -v ticks="$ticks" '{ printf "%d", ($14 + $15) / ticks }' "/proc/$sim_pid/stat" 2> /dev/null)
     rss=$(awk '/^VmRSS/ { printf "%d", $2 / 1024 }' "/proc/$sim_pid/status" 2> /dev/null)
-    line=$(grep ' ns: ' "$out/run.log" | tail -1)
+    line=$(grep '^[0-9]* ns: ' "$out/run.log" | tail -1)
     echo "wall $((now - start)) s, CPU ${cpu:-?} s, RSS ${rss:-?} MB: ${line:-loading}" \
       | tee -a "$out/progress.log"
   fi
