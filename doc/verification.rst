@@ -2026,13 +2026,17 @@ Timing and synthesis
   corner before placement, with +1.34 ns of setup slack and no failing endpoint (synthesis
   README, "Full-size results"). This is before placement and clock trees, with ideal clocks and
   no wires, so it says nothing yet of the layout.
-* ``make gate`` did not run on the full-size netlist, because Icarus ran out of the 12 GB it was
-  given while compiling the 1.37 million cells. The layout build's netlist (684,094 cells, of
-  the design with the fit check and counter changes but before the FIFO and pick changes) was
-  synthesized for it. Its gate-level run in Icarus had not finished after 50 minutes of CPU time,
-  so the check has no result on any netlist of the present design. The FIFO's present reset
-  handshake is not in that netlist either. ``unit-cdc_fifo_x`` runs the FIFO alone from X as a
-  netlist of Yosys's gate cells.
+* ``make gate GATE_CONFIG=layout`` fails on the layout build's netlist (683,909 cells, of the
+  design with the episode tokens, before the FIFO's present reset handshake). Started from unknown
+  values, ``gmii_tx_en`` and ``gmii_tx_er`` become unknown at 12,269 ns, just after the init walk,
+  and ``mii_tx_en`` and ``mii_tx_er`` at 13,404 ns, and all four stay unknown, so the flood cannot
+  be checked. The other control outputs stay known and the ID read is correct. The likely cause is
+  the unreset episode tokens of the FIFO, which was not traced further in the netlist. The
+  full-size netlist was not simulated, because the layout netlist alone needs 7,268 MB to compile
+  in Icarus, and the layout build has one trunk, so the trunk-to-trunk part of the check has not
+  run at gate level (synthesis README, "Gate-level check"). The present handshake has not been
+  checked at gate level yet. ``unit-cdc_fifo_x`` runs the FIFO alone from X as a netlist of
+  Yosys's gate cells.
 * After placement the packet buffer's write enable reached 24 macros across about 400 um with only
   0.21 ns of slack (``make pnr``, before clock tree and routing). Every bank now registers its own
   copy of the access, but the layout build has not been rerun to confirm the gain.

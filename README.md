@@ -116,7 +116,7 @@ make lint elab test coverage formal mutants
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/equiv` |
 | `make model` | the Murphi models of the merge link and the FRER pipeline (outside CI) |
 | `make regress` | the longer runs outside CI: two more FRER replication parts on their own seeds and the FRER unit test with 600 replication runs |
-| `make synth`, `make pnr`, `make gate` | synthesis and timing, layout, and the gate-level reset check (outside CI; `GATE_CONFIG=layout` checks the layout build's netlist) |
+| `make synth`, `make synth-layout`, `make pnr`, `make gate` | synthesis and timing, synthesis of the layout build, layout, and the gate-level reset check (outside CI; `GATE_CONFIG=layout` checks the netlist of `make synth-layout`) |
 | `make synth-units` | synthesis and timing of the core units one at a time (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with its slang frontend, Icarus Verilog 13,

@@ -11,9 +11,10 @@ OpenROAD-flow-scripts.
 | --- | --- | --- |
 | `make synth` | full-size synthesis, then slow-corner timing with OpenSTA | `build/synth` |
 | `make synth-sta` | timing again on the last netlist | `build/synth/sta` |
+| `make synth-layout` | synthesis of the layout build alone, for `make gate` | `build/synth-layout` |
 | `make pnr` | layout of the layout build unit by unit, each to its final GDS (hours, never in CI) | `build/pnr` |
 | `make synth-units` | synthesis and slow-corner timing of each core unit alone (minutes per unit) | `build/synth-units` |
-| `make gate` | gate-level reset and flood check of the `make synth` netlist in Icarus Verilog | `build/gate` |
+| `make gate` | gate-level reset and flood check in Icarus Verilog, of the `make synth` netlist or with `GATE_CONFIG=layout` of the `make synth-layout` netlist | `build/gate-full`, `build/gate-layout` |
 
 Every flow first copies `rtl/` and `syn/` into its build folder and runs on that copy, so
 RTL edits made during a run do not reach it. The flow reads `rtl/icn_switch.f` and never
@@ -307,34 +308,105 @@ builds, several at a time. Cells exclude fill and tap cells, and slacks are in p
 ## Gate-level check
 
 `dv/gate/tb_gate.v` simulates a synthesized netlist in Icarus Verilog with the ASAP7 cell
-models (`*RVT*.v` and `empty.v` under `$FLOW_HOME/platforms/asap7/verilog/stdcell`) and the
-macro models in `rtl/macros`. Every flop starts unknown. The testbench holds all resets for
-2 us with the inputs idle, releases them, and from 10 us later checks at every core clock
-edge that the control outputs are known.
+models and the macro models in `rtl/macros`, and every flop starts unknown. The testbench holds
+all resets for 2 us with the inputs idle and releases them together. From 10 us after the
+release it checks at every core clock edge that no control output has an unknown bit, and it
+keeps checking until the end of the run. It then reads the ID register, floods one frame from
+trunk 0 and reads the status of every port.
 
-| Output | Check |
+| Step | Check |
 | --- | --- |
-| `mii_tx_en`, `mii_tx_er`, `gmii_tx_en`, `gmii_tx_er` | no unknown bit |
-| `apb_pready`, `apb_pslverr`, `irq`, `ptp_pps`, `ptp_time_valid` | no unknown bit |
-| `apb_prdata` | a read of `ICN_REG_ID` returns `0x49434E54` |
+| every core clock edge from 12 us | `mii_tx_en`, `mii_tx_er`, `gmii_tx_en`, `gmii_tx_er`, `apb_pready`, `apb_pslverr`, `irq`, `ptp_pps` and `ptp_time_valid` have no unknown bit |
+| ID read, at 12 us | `ICN_REG_ID` reads `0x49434E54` without `pslverr` |
+| flood | one 64-byte frame with an unknown unicast destination into trunk 0 is sent by trunk 1 exactly once, with the same bytes and no `tx_er`, and never by trunk 0, and every spur raises `mii_tx_en` |
+| port status, at the end | `PORT_STATUS` bits 2 and 3 (receive and transmit in reset) read 0 on every present port |
 
-After the ID read the testbench repeats the trunk-to-trunk step of `top-smoke`. It sends one
-64-byte frame with an unknown unicast destination into trunk 0 and waits 8 us. Trunk 1 must
-send it exactly once with the same bytes and no `tx_er`, trunk 0 must not send it back, and
-every spur must have started its copy (`mii_tx_en` seen high).
+The frame goes out 32 receive clock cycles after the ID read, because the read completes when
+the init walk ends and a frame that starts within 16 cycles of that may be lost. The testbench
+waits until every copy has been seen, at most 8 us, and then 2 us more so that a second copy
+on trunk 1 or one on trunk 0 would still be caught. A passing run therefore ends after about
+17 us of simulated time. When the run fails, it also reads trunk 0's receive counters, and it
+lists every control output that was unknown with its first and last unknown time. An unknown
+`apb_pready` ends an APB read at once rather than after the 40,000-cycle limit.
 
-`make gate` takes the full-size netlist of `make synth`, and `make gate GATE_CONFIG=layout` the
-netlist of the layout build from `make pnr`, with the testbench's port counts taken from
-`syn/layout_params`. The layout build has one trunk, so there the flooded frame is checked only
-on the spurs. Icarus could not compile the full-size netlist (1.37 million
-cells) within 12 GB, so the check is run on the layout build. Its first run, on a netlist
-of the layout build made before the last change of the FIFO handshake, had not finished after
-50 minutes of CPU time, so there is no result yet.
+### Running it
 
-The test ends with `TEST PASSED` or `TEST FAILED`. It runs for well over half an hour, so it is
-not part of `make test`. The same testbench runs on the RTL in Icarus with `rtl/icn_switch.f`
-and `rtl/sim_models.f` in place of the netlist and cell models, which is a quick way to check
-the testbench itself.
+`make gate` checks the full-size netlist of `make synth`. `make gate GATE_CONFIG=layout` checks
+the netlist of `make synth-layout`, which runs only the synthesis step of the flow on the layout
+build, and takes the testbench's port counts from `syn/layout_params`. `GATE_NETLIST` selects
+any other netlist. `dv/gate/run_icarus.sh` does the work in `build/gate-full` or
+`build/gate-layout`.
+
+The ASAP7 models (`*RVT*.v` under `$FLOW_HOME/platforms/asap7/verilog/stdcell`) are copied
+into the build folder without their timing sections. The script drops each specify block, the
+gates that only compute timing-check conditions, and the `delayed_` copies of the pins, which
+then become the pins themselves. Icarus ignores timing checks, so the function is unchanged,
+and the user-defined primitives that give the flops their behaviour on unknown values are kept
+as the vendor wrote them. With the models as shipped, the compile of the layout netlist ran
+out of 8 GB after 52 s.
+
+The compile and the run are each limited to `GATE_MEMORY` (8,000,000 kB of address space, set
+with `ulimit -v`), and the run to `GATE_TIMEOUT` (5,400 s). A run that reaches the limit is
+stopped and fails. The testbench prints a line every simulated microsecond and flushes it.
+Every 60 s the script adds the wall and CPU time, the resident size and the last of those lines
+to `progress.log`, and at the end it writes the cell count, the compile and run figures and the
+simulated microseconds per CPU minute to `summary.txt`. The target passes only when the run
+ends with `TEST PASSED`.
+
+### Results
+
+The full-size netlist (1,375,535 cells) was not simulated. The layout netlist, with half as
+many cells, already needs 7,268 MB to compile, so the full size would be far past the limit.
+The check was therefore run on the layout build only. The first run in the table is of the
+design before the shared round-robin pick and the reassembly queue changes. The second used an
+older netlist of the layout build, made before the FIFO and pick changes, to measure the speed
+while the new one was synthesized. Both ran on the shared machine, so their wall times include
+waiting for other builds.
+
+| Netlist | Cells | Compile | Run | Peak resident size | Result |
+| --- | --- | --- | --- | --- | --- |
+| layout build (`make synth-layout`) | 683,909 | 55 s | 23.7 us in 1,748 s of CPU time (1,751 s wall), 0.81 us per CPU minute | 7,268 MB compile, 2,617 MB run | failed: transmit enables unknown, every port's reset status unknown |
+| layout build before the FIFO and pick changes | 684,094 | 65 s | 22.8 us in 1,461 s of CPU time (2,683 s wall), 0.94 us per CPU minute | 7,267 MB compile, 2,616 MB run | control outputs known and ID read correct, but the flood failed because that testbench started the frame within the 16 cycles after the walk |
+
+`make synth-layout` took 36 minutes in Yosys (1,312 s of CPU time, 3.0 GB at its peak).
+
+On the new netlist `gmii_tx_en` and `gmii_tx_er` become unknown at 12,269 ns, just after the
+init walk ends, and `mii_tx_en` and `mii_tx_er` at 13,404 ns. All four stay unknown to the end,
+so no spur can be seen starting the frame, and trunk 0 counts no received frame. At the end
+`PORT_STATUS` has unknown bits on every port, all four low bits on trunk 0. `apb_pready`,
+`apb_pslverr`, `irq`, `ptp_pps` and `ptp_time_valid` stay known, and the ID read is correct. We
+put this down to the episode tokens of `icn_cdc_fifo` (`wr_token_q` and `rd_token_q`), which
+have no reset and so start unknown, but the unknown values were not traced back through the
+netlist. The RTL gives the same picture in Icarus from an unknown start, except that there the
+FIFO halves simply never leave reset and `tx_en` stays low. With every token of the full-size
+RTL set to 0 at time 0 by a separate debug module, the same testbench passes in Icarus after
+16.6 us. Trunk 1 sends the frame once and whole, all 12 spurs start their copies within 1.3 us,
+and every port has left reset. So the testbench can pass, and on the RTL nothing but the tokens
+stands in its way. The FIFO handshake has since been changed so that every one of its flops is
+reset, and the check has not yet run on that design.
+
+### Run time
+
+Icarus simulates 0.8 to 0.9 us of the layout netlist per CPU minute, so a passing run of about
+17 us would take some 20 minutes of CPU time plus one for the compile. A perf profile of the
+older netlist's run showed 73% of the time in Icarus's dispatch for primitives with more than
+four inputs, which here is the six-input primitive of the asynchronous-reset flop `DFFASRHQNx1`
+(67,157 of the 106,683 flops), and another 14% in passing values between nets. That primitive is
+evaluated on both edges of every core clock, and its state is spread through memory, so the cost
+is set by the number of flops times 800 clock edges per microsecond and changes little between
+reset and traffic. An earlier run, which gave no result, used the shipped models, whose timing
+gates also switch with every clock edge, and its output was buffered, so its progress could not
+be seen.
+
+The layout build has one trunk, so the trunk 1 part of the flood is never checked at gate
+level. Only a full-size netlist has a second trunk, and it would not fit Icarus in 8 GB. A
+Verilator run of a netlist flattened with the cell functions of the Liberty files was
+considered for that part but not built.
+
+The same testbench runs on the RTL in Icarus with `rtl/icn_switch.f` and `rtl/sim_models.f`
+in place of the netlist and cell models, which takes about two minutes and is a quick way to
+check the testbench itself. The check runs for about half an hour, so it is not part of
+`make test`.
 
 ## Size estimate
 
