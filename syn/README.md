@@ -358,7 +358,7 @@ ends with `TEST PASSED`.
 The full-size netlist (1,375,535 cells) was not simulated. The layout netlist, with half as
 many cells, already needs 7,268 MB to compile, so the full size would be far past the limit.
 The check was therefore run on the layout build only. The first run in the table is of the
-design before the shared round-robin pick and the reassembly queue changes. The second used an
+design with the FIFO's episode tokens, before its present reset handshake. The second used an
 older netlist of the layout build, made before the FIFO and pick changes, to measure the speed
 while the new one was synthesized. Both ran on the shared machine, so their wall times include
 waiting for other builds.
@@ -403,10 +403,11 @@ level. Only a full-size netlist has a second trunk, and it would not fit Icarus 
 Verilator run of a netlist flattened with the cell functions of the Liberty files was
 considered for that part but not built.
 
-The same testbench runs on the RTL in Icarus with `rtl/icn_switch.f` and `rtl/sim_models.f`
-in place of the netlist and cell models, which takes about two minutes and is a quick way to
-check the testbench itself. The check runs for about half an hour, so it is not part of
-`make test`.
+The same testbench runs on the RTL in Icarus with `rtl/icn_switch.f` and `rtl/sim_models.f` in
+place of the netlist and cell models, which takes about two minutes and is a quick way to check
+the testbench itself. The present RTL at full size passes it from an unknown start after 16.6 us
+of simulated time, with the frame sent once on trunk 1 and started on all 12 spurs. The
+gate-level check runs for about half an hour, so it is not part of `make test`.
 
 ## Size estimate
 
