@@ -2026,17 +2026,14 @@ Timing and synthesis
   corner before placement, with +1.34 ns of setup slack and no failing endpoint (synthesis
   README, "Full-size results"). This is before placement and clock trees, with ideal clocks and
   no wires, so it says nothing yet of the layout.
-* ``make gate GATE_CONFIG=layout`` fails on the layout build's netlist (683,909 cells, of the
-  design with the episode tokens, before the FIFO's present reset handshake). Started from unknown
-  values, ``gmii_tx_en`` and ``gmii_tx_er`` become unknown at 12,269 ns, just after the init walk,
-  and ``mii_tx_en`` and ``mii_tx_er`` at 13,404 ns, and all four stay unknown, so the flood cannot
-  be checked. The other control outputs stay known and the ID read is correct. The likely cause is
-  the unreset episode tokens of the FIFO, which was not traced further in the netlist. The
-  full-size netlist was not simulated, because the layout netlist alone needs 7,268 MB to compile
-  in Icarus, and the layout build has one trunk, so the trunk-to-trunk part of the check has not
-  run at gate level (synthesis README, "Gate-level check"). The present handshake has not been
-  checked at gate level yet. ``unit-cdc_fifo_x`` runs the FIFO alone from X as a netlist of
-  Yosys's gate cells.
+* ``make gate GATE_CONFIG=layout`` passes on the layout build's netlist of the present design
+  (659,540 cells). Started from unknown values in Icarus, it leaves reset with every control
+  output known, reads the ID register, and floods a frame from trunk 0 to all four spurs, in 996 s
+  of CPU time. The full-size netlist was not simulated, because the layout netlist alone needs
+  7,003 MB to compile in Icarus, and the layout build has one trunk, so the trunk-to-trunk part of
+  the check has not run at gate level (synthesis README, "Gate-level check"). The netlist of the
+  design before the present FIFO reset handshake failed the check, with its transmit enables
+  unknown after the init walk.
 * After placement the packet buffer's write enable reached 24 macros across about 400 um with only
   0.21 ns of slack (``make pnr``, before clock tree and routing). Every bank now registers its own
   copy of the access, but the layout build has not been rerun to confirm the gain.

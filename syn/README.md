@@ -355,48 +355,50 @@ ends with `TEST PASSED`.
 
 ### Results
 
-The full-size netlist (1,375,535 cells) was not simulated. The layout netlist, with half as
-many cells, already needs 7,268 MB to compile, so the full size would be far past the limit.
-The check was therefore run on the layout build only. The first run in the table is of the
-design with the FIFO's episode tokens, before its present reset handshake. The second used an
-older netlist of the layout build, made before the FIFO and pick changes, to measure the speed
-while the new one was synthesized. Both ran on the shared machine, so their wall times include
-waiting for other builds.
+The present design passes `make gate GATE_CONFIG=layout`. Its layout netlist leaves reset with
+every control output known, `ICN_REG_ID` reads `0x49434E54`, all four spurs start the flooded
+frame within 1.2 us, trunk 0 does not send it back, and every port has left reset at the end.
+The run ended after 16.3 us of simulated time, and the data outputs were known too by then.
+
+The full-size netlist (1,375,535 cells) was not simulated. The layout netlist, with half as many
+cells, already needs 7,003 MB to compile, so the full size would be far past the limit. The two
+earlier runs in the table are of older designs. The second was of the design with the FIFO's
+episode tokens, which had no reset, and the third used a netlist made before the FIFO and pick
+changes to measure the speed while the others were synthesized. All ran on the shared machine,
+so their wall times include waiting for other builds.
 
 | Netlist | Cells | Compile | Run | Peak resident size | Result |
 | --- | --- | --- | --- | --- | --- |
-| layout build (`make synth-layout`) | 683,909 | 55 s | 23.7 us in 1,748 s of CPU time (1,751 s wall), 0.81 us per CPU minute | 7,268 MB compile, 2,617 MB run | failed: transmit enables unknown, every port's reset status unknown |
+| layout build, present design | 659,540 | 56 s | 16.3 us in 996 s of CPU time (1,002 s wall), 0.98 us per CPU minute | 7,003 MB compile, 2,521 MB run | passed |
+| layout build with the episode tokens | 683,909 | 55 s | 23.7 us in 1,748 s of CPU time (1,751 s wall), 0.81 us per CPU minute | 7,268 MB compile, 2,617 MB run | failed: transmit enables unknown, every port's reset status unknown |
 | layout build before the FIFO and pick changes | 684,094 | 65 s | 22.8 us in 1,461 s of CPU time (2,683 s wall), 0.94 us per CPU minute | 7,267 MB compile, 2,616 MB run | control outputs known and ID read correct, but the flood failed because that testbench started the frame within the 16 cycles after the walk |
 
-`make synth-layout` took 36 minutes in Yosys (1,312 s of CPU time, 3.0 GB at its peak).
+`make synth-layout` of the present design took 18 minutes in Yosys (1,089 s of CPU time, 3.0 GB
+at its peak) on a quiet machine, and 36 minutes on a loaded one for the design with the tokens.
 
-On the new netlist `gmii_tx_en` and `gmii_tx_er` become unknown at 12,269 ns, just after the
-init walk ends, and `mii_tx_en` and `mii_tx_er` at 13,404 ns. All four stay unknown to the end,
-so no spur can be seen starting the frame, and trunk 0 counts no received frame. At the end
-`PORT_STATUS` has unknown bits on every port, all four low bits on trunk 0. `apb_pready`,
-`apb_pslverr`, `irq`, `ptp_pps` and `ptp_time_valid` stay known, and the ID read is correct. We
-put this down to the episode tokens of `icn_cdc_fifo` (`wr_token_q` and `rd_token_q`), which
-have no reset and so start unknown, but the unknown values were not traced back through the
-netlist. The RTL gives the same picture in Icarus from an unknown start, except that there the
-FIFO halves simply never leave reset and `tx_en` stays low. With every token of the full-size
-RTL set to 0 at time 0 by a separate debug module, the same testbench passes in Icarus after
-16.6 us. Trunk 1 sends the frame once and whole, all 12 spurs start their copies within 1.3 us,
-and every port has left reset. So the testbench can pass, and on the RTL nothing but the tokens
-stands in its way. The FIFO handshake has since been changed so that every one of its flops is
-reset, and the check has not yet run on that design.
+On the netlist with the episode tokens `gmii_tx_en` and `gmii_tx_er` became unknown at 12,269
+ns, just after the init walk ended, and `mii_tx_en` and `mii_tx_er` at 13,404 ns. All four
+stayed unknown to the end, so no spur could be seen starting the frame, trunk 0 counted no
+received frame, and `PORT_STATUS` had unknown bits on every port. `apb_pready`, `apb_pslverr`,
+`irq`, `ptp_pps` and `ptp_time_valid` stayed known, and the ID read was correct. We put this
+down to the tokens (`wr_token_q` and `rd_token_q` of `icn_cdc_fifo`), which started unknown, but
+the unknown values were not traced back through the netlist. The RTL of that design gave the
+same picture in Icarus from an unknown start, except that the FIFO halves simply never left
+reset and `tx_en` stayed low. With every token of its full-size RTL set to 0 at time 0 by a
+separate debug module, the testbench passed. The present handshake resets every one of its
+flops.
 
 ### Run time
 
-Icarus simulates 0.8 to 0.9 us of the layout netlist per CPU minute, so a passing run of about
-17 us would take some 20 minutes of CPU time plus one for the compile. A perf profile of the
-older netlist's run showed 73% of the time in Icarus's dispatch for primitives with more than
-four inputs, which here is the six-input primitive of the asynchronous-reset flop `DFFASRHQNx1`
-(67,157 of the 106,683 flops), and another 14% in passing values between nets. That primitive is
-evaluated on both edges of every core clock, and its state is spread through memory, so the cost
-is set by the number of flops times 800 clock edges per microsecond and changes little between
-reset and traffic. An earlier run, which gave no result, used the shipped models, whose timing
-gates also switch with every clock edge, and its output was buffered, so its progress could not
-be seen.
+Icarus simulates 0.8 to 1.0 us of the layout netlist per CPU minute, so the passing run took
+under 17 minutes of CPU time and one more for the compile. A perf profile of the older netlist's
+run showed 73% of the time in Icarus's dispatch for primitives with more than four inputs, which
+here is the six-input primitive of the asynchronous-reset flop `DFFASRHQNx1` (67,157 of the
+106,683 flops), and another 14% in passing values between nets. That primitive is evaluated on
+both edges of every core clock, and its state is spread through memory, so the cost is set by
+the number of flops times 800 clock edges per microsecond and changes little between reset and
+traffic. An earlier run, which gave no result, used the shipped models, whose timing gates also
+switch with every clock edge, and its output was buffered, so its progress could not be seen.
 
 The layout build has one trunk, so the trunk 1 part of the flood is never checked at gate
 level. Only a full-size netlist has a second trunk, and it would not fit Icarus in 8 GB. A
@@ -407,7 +409,7 @@ The same testbench runs on the RTL in Icarus with `rtl/icn_switch.f` and `rtl/si
 place of the netlist and cell models, which takes about two minutes and is a quick way to check
 the testbench itself. The present RTL at full size passes it from an unknown start after 16.6 us
 of simulated time, with the frame sent once on trunk 1 and started on all 12 spurs. The
-gate-level check runs for about half an hour, so it is not part of `make test`.
+gate-level check runs for about 20 minutes, so it is not part of `make test`.
 
 ## Size estimate
 
