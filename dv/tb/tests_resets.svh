@@ -413,9 +413,11 @@
                          total, enable_sent, enable_drop, reset_sent, reset_drop));
           if (enable_drop < 0) fail("the fine enable sweep never dropped the frame");
           else if (reset_drop < 0) fail("trunk 13: frames forwarded during the transmit reset were sent");
-          else if (reset_drop < enable_drop - TX_RESET_END_NS)
+          // The last enable that saves the frame marks the cycle the frame is forwarded in, and a
+          // reset released at least TX_RESET_END_NS before it must save the frame as well.
+          else if (reset_drop < enable_sent - TX_RESET_END_NS)
             fail($sformatf("trunk 13: frames forwarded up to %0.1f ns after the transmit reset release are dropped as PORT_DOWN",
-                           enable_drop - reset_drop));
+                           enable_sent - reset_drop));
         end
         release_stop = 1;
       end
