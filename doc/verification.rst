@@ -1004,42 +1004,33 @@ CPU time of a CI run
 ~~~~~~~~~~~~~~~~~~~~
 
 The budget is about 200 minutes of CPU time for the whole of ``.ci/run``, builds included, because
-a later CI machine may have only two cores. The last rehearsal, on the design without the small
-build, took about 308 (see "Coverage and CI" in the known issues). ``.ci/run`` and ``make test``
-were not run as a whole after the changes of this section, so the table gives an estimate in CPU
-minutes, built from these parts:
+a later CI machine may have only two cores. The rehearsal before the small build took about 308.
+The parts below were estimated from single runs before the last rehearsal, and then measured in
+it with ``/usr/bin/time`` (``.ci/run`` with ``JOBS=4`` on a machine shared with layout runs, at a
+load average of 10 to 20).
 
-* The lint, elaboration, builds and unit testbenches were measured in this tree, the unit
-  testbenches once with ``make test``'s runner at one job (load average 2 to 20). ``unit-merge``
-  takes 7.9 of their 26.6 minutes, and their builds take 17.1.
-* The 24 tests of the small build are those of the first table above, the nine later ones those
-  of the second.
-* The full-size tests were not all run. Their figure before is the last rehearsal's 278 minutes
-  (including about 10 for the test that was run again alone) less the lint, elaboration,
-  full-size build and unit testbenches measured here and the 24 small-build tests at full size
-  (118.2 minutes). The nine tests that moved later take 31.6 of those minutes at full size.
-* Every top-level test is taken as 7 % faster after the falling edges and the class methods,
-  the mean of the three full-size runs measured side by side. The five later tests measured with
-  the falling edges get only 3 %, and the four measured with both changes get none.
+==================================================================  ========  ========
+Part of ``.ci/run``                                                 Estimate  Measured
+==================================================================  ========  ========
+``make lint``, ``make elab`` and both builds of ``tb_top``          17.3      19.9
+unit testbenches with their builds, ``model-test``, ``reg-header``  26.6
+top-level tests on the small build (33) and at full size (17)       151.7
+all tests, by the test runner's sum                                 178.3     167.1
+``make coverage`` and ``make mutants``                              20        about 20
+``make formal``                                                     10        10.5
+whole run                                                           226       about 217
+==================================================================  ========  ========
 
-==================================================================  ======  =====  =====================
-Part of ``.ci/run``                                                 Before  After  Source
-==================================================================  ======  =====  =====================
-``make lint`` and ``make elab``                                     1.6     1.6    measured, 41 and 57 s
-build of ``tb_top`` at full size                                    17.0    10.3   measured
-build of the small ``tb_top``                                       9.7     5.4    measured
-unit testbenches with their builds, ``model-test``, ``reg-header``  26.6    26.6   measured once
-top-level tests on the small build (24 before, 33 after)            63.3    74.5   measured, scaled
-top-level tests at full size (26 before, 17 after)                  114.6   77.2   derived, scaled
-``make coverage``, ``make formal`` and ``make mutants``             30      30     last rehearsal
-whole run                                                           263     226    estimate
-==================================================================  ======  =====  =====================
-
-The estimate leaves the run about 26 minutes of CPU time over its budget. On a machine with two
-cores that is nearly two hours, at the limit of the CI run, and the wall time on 8 cores was not
-measured. What remains is mostly in the 17 full-size tests (about 77 minutes) and the unit
-testbenches (27 minutes, two thirds of it builds), and in the checkers' third of every top-level
-run.
+The lint, elaboration, builds and tests took 187.0 CPU minutes and 68 minutes of wall time at
+four jobs. ``make coverage`` and ``make mutants`` were run in the same folder after the fix of one
+test, together with that test's rebuild and run, in 26.6 CPU minutes, of which about 7 were the
+rebuild and the test. ``make formal`` took 10.5 CPU minutes and 16 minutes of wall time, with the
+FIFO's order proof decided in 312 CPU seconds. When that proof runs out of time (see "Formal") it
+takes 30 CPU minutes
+of ``make formal`` when it runs out. The run therefore misses its budget of about 200 CPU minutes, and the wall
+time of a whole run at eight jobs on an idle machine was not measured. What remains is mostly in
+the 17 full-size tests, the unit testbenches (two thirds of their time is builds) and the
+checkers' third of every top-level run.
 
 Model checking
 --------------
@@ -1410,26 +1401,23 @@ a waiting client sees N grants to others. The shared pick's bounds are proved at
 Results
 ~~~~~~~
 
-The run times are wall times on the shared machine at a load average of 8 to 10, from one
-``make formal JOBS=2`` (32 seconds in all). The ``bqm_rr`` rows come from a later
-``make formal`` with ``FORMAL_TASKS`` set to the buffer manager's tasks. The FIFO's ``cover`` task
-passed in a ``make formal`` restricted to the FIFO's tasks, at a load average of about 20, where
-``prove`` then failed (see below), and ``episodes`` ran on its own. Its ``normal`` and ``short``
-tasks ran on their own on the token handshake and were not rerun on the present one. A task
-proves or reaches all of its
-properties in one run.
+Every task of ``make formal`` passed in the last CI rehearsal, in 16 minutes of wall time on the
+shared machine at a load average of about 10. The times of the FIFO's ``prove``, ``episodes``
+and ``cover`` rows are from that run, and the others from earlier runs at a load average of 8 to
+10. The FIFO's ``normal`` and ``short`` tasks ran on their own on the token handshake and were
+not rerun on the present one. A task proves or reaches all of its properties in one run.
 
 ===========================================  ============  ============  =========  ======  =======
 Properties                                   Task          Engine        Depth      Time    Result
 ===========================================  ============  ============  =========  ======  =======
-FIFO, ``a_visible``, ``a_no_overfill``,      ``prove``     abc pdr       unbounded  445 s   proved
-``a_order``, on an equivalent earlier text
-FIFO, the other properties of the table      ``episodes``  abc pdr       unbounded  96 s    proved
+FIFO, ``a_visible``, ``a_no_overfill``,      ``prove``     abc pdr       unbounded  586 s   proved
+``a_order``                                                                                 once
+FIFO, the other properties of the table      ``episodes``  abc pdr       unbounded  148 s   proved
 FIFO, resets and flushes start while both    ``normal``    abc pdr       unbounded  396 s   proved
 halves run, token handshake
 FIFO, flushes held low, to the depth of the  ``short``     smtbmc yices  51         486 s   passes
 earlier counterexample, token handshake
-FIFO covers                                  ``cover``     smtbmc yices  80         26 s    reached
+FIFO covers                                  ``cover``     smtbmc yices  80         53 s    reached
 ``icn_arb_rr``: one-hot grant, only to a     ``prove3``,   abc pdr       unbounded  1 s     proved
 requester, its index, wait of N - 1 grants   ``prove4``
 ``icn_arb_rr``, cover of the wait            ``cover``     smtbmc yices  12         1 s     reached
@@ -1451,19 +1439,19 @@ N + 1 open cycles
 ===========================================  ============  ============  =========  ======  =======
 
 The FIFO's ``prove`` task runs in ``make formal`` with a limit of 30 minutes instead of five,
-and it is a listed known issue (``formal-cdc_fifo:prove``), so its failure is reported without
-failing the target. In the one ``make formal`` run on the present handshake, at a load average
-of 20 to 28 with the machine's memory used up by other jobs, it reached its limit, then 15
-minutes, with none of its three properties decided. Run on its own right after, at a load
-average of 8 to 15, it had decided none of them after 21 minutes, and a second run on its own
-on the merged tree, at a load average of 9 to 20, had decided none after 40 minutes, with abc
-pdr timing out on three of its outputs and retrying. The same three properties had been
-proved in 445 seconds, at a load average of 20, on a text of the RTL that differed only in
-writing the read half's next state inline, and Yosys's ``equiv_induct`` shows the two texts
-equivalent. The harness of that run had the round counter in place of the stall terms, which
-the three properties do not read. Because the ``make formal`` run stopped at the failed
-``prove``, the ``episodes`` task was run on its own, and it passed in 96 seconds, within its
-limit of five minutes. ``normal`` and ``short`` are run on their own with ``sby``.
+and it is a listed known issue (``formal-cdc_fifo:prove``), so a time-out is reported without
+failing the target. On the present handshake it passed once and ran out of time in three runs.
+In the ``make formal`` of the last CI rehearsal, at a load average of about 10, abc pdr proved
+all three properties in 586 s of wall time (312 s of CPU time), and the ``episodes`` task
+passed in 148 s. In the first ``make formal`` run on this handshake, at a load average of 20 to
+28 with the machine's memory used up by other jobs, it reached its limit, then 15 minutes, with
+none of the three decided. Runs on their own at a load average of 8 to 20 had decided none of
+them after 21 and after 60 minutes, with abc pdr timing out on single outputs and retrying. Those
+per-output time-outs are counted in wall time, so the path the proof takes, and whether it ends
+at all, depends on the load. The same three properties had been proved in 445 seconds on a text
+of the RTL that differed only in writing the read half's next state inline, and Yosys's
+``equiv_induct`` shows the two texts equivalent. ``normal`` and ``short`` are run on their own
+with ``sby``.
 
 Every property is written again as a concurrent assertion in the bound checker of its unit:
 ``icn_cdc_fifo_order_sva`` in ``icn_cdc_fifo_sva.sv`` (``a_cdc_*``), ``icn_arb_rr_sva.sv``
@@ -1529,22 +1517,13 @@ brought up to date in the table.
 Results
 ~~~~~~~
 
-The whole table was run on the present RTL by ``make mutants`` (``JOBS=8``) after the last CI
-rehearsal (see "Failing or not yet run tests"). ``make coverage``, ``make formal`` and
-``make mutants`` took 12.8 minutes of wall time and 29.6 minutes of CPU time together on the
-shared machine. 40 rows were killed, M06 was proved equivalent in both configurations, and none
-survived. M01 (the acknowledge compare of the FIFO's write half) was reported as not built,
-which failed the target, because its line went when the reset handshake took episode tokens.
-The row then left the table, and ``make mutants`` was run again in the same folder: 40 killed,
-M06 proved equivalent, none survived and none not built.
-
-No row lies in a file that the change of ``icn_bqm_rr`` or of the reassembly unit touched (see
-"Failing or not yet run tests"), so no row left the table. M33 and M34 were run again
-(``ROWS="M33 M34"``) because the checker of their test, ``unit-reassembly``, was rewritten for
-the new event queues. Both were killed, by ``a_events`` and ``a_outcome_when_due``, and M06 was
-again proved equivalent. M02 and M03 still find their lines in the present reset handshake of
-the FIFO, and applied by hand they still fail ``unit-cdc_fifo`` (``a_cdc_progress`` and
-``wr_assert_follows_state``).
+The whole table was run on the present RTL by ``make mutants`` (``JOBS=4``) after the last CI
+rehearsal, in the same folder (see "Failing or not yet run tests"). 40 rows were killed, M06 was
+proved equivalent in both configurations, none survived and none was not built. The rows in files
+that changed in this round (M02 and M03 in the FIFO's reset handshake, and six rows whose lines
+moved with the size parameters) still find their lines and were all killed, so no row left the
+table. In the rehearsal before, M01 (the acknowledge compare of the token handshake)
+had left the table when its line went.
 
 ===  ==========  =======  ===============  ============================
 Row  Unit        Kind     Test             Result
@@ -1721,8 +1700,8 @@ or not yet run tests"), which merged the data of 24 unit testbenches and 50 top-
 ==============================  ========  ====================================================
 Figure                          Target    Result
 ==============================  ========  ====================================================
-lines hit                       90 %      99.1 % (5,914 of 5,965)
-branches taken                  90 %      98.1 % (2,801 of 2,856)
+lines hit                       90 %      99.2 % (5,908 of 5,958)
+branches taken                  90 %      98.1 % (2,798 of 2,852)
 cover points hit                all 49    49 of 49
 ==============================  ========  ====================================================
 
@@ -1789,46 +1768,21 @@ missed, or a weakness of the design or of its checks. Failing tests listed in
 Failing or not yet run tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The last run of ``.ci/run`` was made from a clean clone with an empty HOME, on the present design
-apart from documents and the gate-level testbench, on a machine shared with other builds. Of its
-76 unit and top-level tests (seed 1), 75 passed. ``top-blocking`` was stopped from outside the
-run a few minutes after it started, by a command meant for leftover processes of an earlier run,
-so its failure says nothing of the test, and the run stopped after the test phase as it must. ``top-blocking`` was then run alone in
-the same build folder and passed (``blocking_spur_ns`` 113,711, ``blocking_trunk_ns`` 1,211).
-``make coverage``, ``make formal`` and ``make mutants`` were then run in the same folder, with the
-results given under "Code coverage", "Formal" and "Mutants". No test is listed as failing in
-``dv/tests/known_issues.txt``, which lists only the coverage miss of the next sections.
-
-Two changes came after that run. The shared round-robin pick of the buffer manager
-(``icn_bqm_rr``) took the pointer rule of ``icn_bqm_pick``, and then the reassembly unit took
-``icn_mac_mib_queue`` for the pending events of its ports. ``unit-bqm``, ``unit-bqm_pick`` and
-``top-smoke`` were run and passed (seed 1) after the first change, together with the ``bqm_own``,
-``bqm_pick`` and ``bqm_rr`` formal tasks. ``unit-reassembly``, ``unit-trunk_mac``,
-``unit-spur_mac`` and ``top-mpacket_flood`` were run and passed after the second, together with
-the ``reassembly`` formal tasks, mutant rows M33 and M34, ``make lint`` and ``make elab``. The
-other tests have not run on the changed design.
-
-That run predates the small build of ``tb_top`` and the two testbench changes under "Run time",
-so no top-level test has been through ``.ci/run`` on the present testbench. Since then all 24 unit
-testbenches, ``model-test`` and ``reg-header`` passed in this tree on seed 1, and so did these
-top-level tests on the present testbench: at full size ``top-smoke``, ``top-registers``,
-``top-latency`` (1,442 ns), ``top-host_pop`` and ``top-timestamps`` (0.621 core cycles), and on
-the small build ``top-qci_1``, ``top-mpacket_flood``, ``top-fit_preempt``, ``top-preempt_corners``,
-``top-blocking`` (113,711 and 1,211 ns, as before), ``top-frer_replication_1`` (no duplicate and
-no loss), ``top-host_pop``, ``top-tx_watchdog``, ``top-tx_max_bytes`` and ``top-reset_port``.
-``top-gate_cases``, ``top-gate_spur``, ``top-fit_verify``, ``top-frer_cases_2``,
-``top-rx_timeout`` and ``top-ptp`` passed on the small build with the new falling edges, before
-the class methods. The other 30 top-level tests and ``make mm-loop`` were not run on the present
-testbench.
-
-``top-reset_tx_release`` failed in the run before, and the failure was the reference model's. A
-copy on trunk 12 made the model decide a 64-byte frame for trunk 13 shortly after its end, before
-the ``PORT_CTRL`` enable that came inside the frame's 2 us end window, and the model took the
-trunk as down for the whole window. The switch sent the frame, as the specification allows. Over
-140 trials on trunk 13 a ``PORT_CTRL`` enable saves the frame up to 134.4 ns after its last byte
-and drops it from 137.0 ns, and a reset release saves it up to 127.5 ns and drops it from
-130.0 ns, within the 10 ns the reset takes to end. ``top-cbs`` failed in that run too, and passes
-since the fix of the shaper window (see "Scheduled traffic and shapers").
+The last run of ``.ci/run`` was made from a clean clone with an empty HOME, with ``JOBS=4``, on
+the present design and testbench apart from one test fix and documents, on a machine shared with
+layout runs. Of its 77 unit and top-level tests (seed 1), 76 passed, and the run stopped after
+the test phase as it must. The one failure was ``top-reset_tx_release``. On the small build
+(``blocking`` and the other figures of the README were unchanged) its sweep found that a
+``PORT_CTRL`` enable saves the frame up to 135.5 ns after its last byte and drops it from
+138.1 ns, and that a transmit reset release saves it up to 125.0 ns and drops it from 127.5 ns.
+The test compared the reset's drop with the enable's drop, which is one core cycle after the
+cycle in which the frame is forwarded, so it allowed the reset only 10 ns less one cycle and
+failed at 10.6 ns. The same numbers came from the tree before the present FIFO handshake, so the
+handshake is not the cause. The interface specification ("Resets") keeps a frame forwarded in the
+core cycle that starts at the reset's end, so the test now compares with the last enable that
+saves the frame. It then requires the drop no earlier than 125.5 ns, and the reset's 127.5 ns
+meets that. It passed on the present tree, and then ``make coverage``, ``make formal`` and
+``make mutants`` ran in the same folder (see "Code coverage", "Formal" and "Mutants").
 
 ``top-fit_verify`` and ``top-fit_preempt`` drive the two waits that the fit check once left out
 (see "Scheduled traffic and shapers"). On the design before the fit change ``top-fit_preempt``
@@ -1840,9 +1794,9 @@ frame while the verify or respond fell due, and it passed on that design, becaus
 mPacket went first and the class 7 frame took the next window. The present version sweeps the
 fall across the frame's way from its reader on trunk 12, and it was not run on that design.
 
-The reset handshake of the clock-crossing FIFO and the buffer manager's pick were changed to fix
-faults found by the formal proofs (see "Formal") before the last CI rehearsal, so every test of
-that run, and the checkers added with the proofs, ran on the changed design.
+The reset handshake of the clock-crossing FIFO, the shared round-robin pick of the buffer manager
+and the reassembly unit's event queues were changed before the last CI rehearsal, so every test
+of that run, and the checkers added with the proofs, ran on the changed design.
 
 Forwarding, buffers and streams
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2034,9 +1988,15 @@ Timing and synthesis
   the check has not run at gate level (synthesis README, "Gate-level check"). The netlist of the
   design before the present FIFO reset handshake failed the check, with its transmit enables
   unknown after the init walk.
-* After placement the packet buffer's write enable reached 24 macros across about 400 um with only
-  0.21 ns of slack (``make pnr``, before clock tree and routing). Every bank now registers its own
-  copy of the access, but the layout build has not been rerun to confirm the gain.
+* ``make pnr`` lays the layout build out unit by unit (synthesis README, "Layout"), and so far
+  only some units have finished, each on its first attempt. Every unit that finished passed, with
+  every net routed, no router DRC violation, and no negative setup or hold slack at WC or BC, and
+  the units that did not finish are marked so in the synthesis README's table. The wiring at the
+  top level between the units is not laid out by this flow at all.
+* An earlier layout of the whole layout build placed the packet buffer's write enable across 24
+  macros and about 400 um with only 0.21 ns of slack, before clock tree and routing. Every bank
+  now registers its own copy of the access, and the layout build's buffer has 8 macros, but the
+  buffer manager's own layout has not finished, so the gain is not confirmed.
 * After the changes of the fit check, ``make synth-units`` was rerun for ``icn_sched_window``
   (+0.74 ns from ``time_step`` to ``commit_applied``, +1.64 ns register to register) and
   ``icn_mac_merge`` (+0.74 ns from ``e_valid`` to ``p_ready``, +1.90 ns register to register).
@@ -2154,13 +2114,10 @@ Coverage and CI
 ~~~~~~~~~~~~~~~
 
 * The unbounded proof of the clock-crossing FIFO's order properties (``cdc_fifo.sby``, task
-  ``prove``) has not passed on the committed text, and ``formal-cdc_fifo:prove`` is listed in
-  ``dv/tests/known_issues.txt`` so that ``make formal`` reports it without failing. It ran past
-  its limit of 15 minutes in the one ``make formal`` run on the present handshake, at a load
-  average of 20 to 28 with no memory left on the machine, and runs on their own had decided
-  nothing after 21 and 40 minutes. The same properties were proved in 445 seconds on an earlier text that
-  Yosys shows equivalent (see "Formal"). abc pdr's time on this proof varies widely with the load
-  and with small changes of the netlist.
+  ``prove``) passed on the committed text in the last CI rehearsal in 586 s, but ran out of time
+  in three other runs at a higher load, because abc pdr's per-output time-outs are counted in wall
+  time (see "Formal"). ``formal-cdc_fifo:prove`` is therefore listed in
+  ``dv/tests/known_issues.txt``, so that a time-out is reported without failing ``make formal``.
 * The line and branch figures of every file that a unit testbench builds come from the unit
   testbenches only, because ``tb_top`` carries line points only in the files that no unit
   testbench builds (see "Code coverage"). Six RTL files, the top level ``icn_switch`` among them,
@@ -2168,18 +2125,12 @@ Coverage and CI
   passes on them only because ``coverage-files`` is a listed known issue. Toggle coverage, which
   would measure them, is not run.
 * The CI run misses its aim of about 30 minutes on 8 cores and the budget of about 200 minutes of
-  CPU time for a machine with two cores. The last rehearsal of ``.ci/run`` from a clean clone
-  took 68 minutes and 298 minutes of CPU time on a shared machine: lint, elaboration, the builds
-  and the tests 55 minutes and 268 CPU minutes, then coverage, formal and mutants 13 minutes and
-  30 CPU minutes. One test was stopped early in that run and run again alone, so about 10 more
-  CPU minutes belong to a whole run. For the first 20 minutes of the tests, four leftover
-  tests of an earlier, stopped rehearsal still ran on the machine, which lengthened the wall
-  time but not the CPU time. Since then 33 tests run on a second, small build of ``tb_top``, the
-  falling edges of the line clocks come on core clock edges, and the model calls of the PHY
-  models are compiled once. From the runs of single tests and builds, a whole run is estimated at
-  about 226 CPU minutes, against about 263 for the tree with the small build alone (see "CPU time
-  of a CI run"), so the budget is still missed by about 26. None of these changes has been
-  through a whole ``.ci/run``. What remains is mostly in the 17 full-size tests, the unit
-  testbenches' builds and the checkers' third of every top-level run.
+  CPU time for a machine with two cores. Two rounds of changes cut it from about 308 CPU minutes
+  to about 217 in the last rehearsal (see "CPU time of a CI run"): 33 tests on a second,
+  small build of ``tb_top``, line clocks whose falling edges come on core clock edges, and model
+  calls compiled once. That rehearsal ran at four jobs on a machine shared with layout runs and
+  took 68 minutes up to the end of the tests. What remains is mostly in the 17 full-size tests,
+  the unit testbenches' builds, the checkers' third of every top-level run, and the 30 minutes
+  the FIFO's order proof takes when it runs out of time.
 * ``unit-bqm`` waits for the first init walk after power-up without a bound of its own, unlike the
   walk after a later reset, so a walk that never ends (M25) is caught only by the 20 ms watchdog.

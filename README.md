@@ -73,15 +73,17 @@ weaknesses found by reading that no test drives, are listed in `doc/verification
 | The same on a trunk | none stated | 1.211 us (seed 1) | `make test` (`top-blocking`) |
 | Timestamp error after compensation, 8 spur and 3 trunk lanes | 1 core cycle | 0.715 core cycles | `make test` (`unit-ts`) |
 | Timestamp error, every spur and trunk at the top level | 1 core cycle | 0.621 core cycles (seed 1) | `make test` (`top-timestamps`) |
-| FRER, two trunk paths skewed by up to 30 numbers | every number exactly once | 0 duplicates and 0 losses in each of the three parts (66 numbers each) | `make test` (`top-frer_replication_1` to `_3`) |
-| RTL lines hit, unit testbenches and, for the one file only `tb_top` builds with points, the top-level tests | 90 % | 99.1 % (5,914 of 5,965); 6 files, the top level among them, hold only instances and continuous assignments and have no line points | `make coverage` |
-| RTL branches taken, the same runs | 90 % | 98.1 % (2,801 of 2,856) | `make coverage` |
+| FRER, two trunk paths skewed by up to 30 numbers | every number exactly once | 0 duplicates and 0 losses (66 numbers, seed 1); the two further parts of `make regress` were not run on the present design | `make test` (`top-frer_replication_1`) |
+| RTL lines hit, unit testbenches and, for the one file only `tb_top` builds with points, the top-level tests | 90 % | 99.2 % (5,908 of 5,958); 6 files, the top level among them, hold only instances and continuous assignments and have no line points | `make coverage` |
+| RTL branches taken, the same runs | 90 % | 98.1 % (2,798 of 2,852) | `make coverage` |
 | Cover points of the test plan hit, every unit and top-level test | all 49 | 49 of 49 | `make coverage` |
-| CI run, `.ci/run` from a clean clone with an empty HOME on 8 cores | about 30 minutes, and about 200 minutes of CPU time | missed: estimated at 226 minutes of CPU time (lint and elab 1.6, `tb_top` builds 15.7, unit testbenches 26.6, top-level tests 152, coverage, formal and mutants 30), with 33 top-level tests on the small build, line clocks that fall on core clock edges and model calls compiled once. `.ci/run` was not run as a whole after these changes, and its wall time was not measured. The last run, made before them, took 68 minutes and about 308 minutes of CPU time on a shared machine, 10 of them for a test that was stopped by mistake and run again alone | `.ci/run` for the last run; `make build-top`, `make build-top-small`, `make top-NAME` and the test runner's CPU times for the estimate, see the verification plan |
+| CI run, `.ci/run` from a clean clone with an empty HOME | about 30 minutes on 8 cores, and about 200 minutes of CPU time | missed: about 217 CPU minutes in the last rehearsal, at four jobs on a machine shared with layout runs (lint, elab, builds and tests 187.0 CPU minutes and 68 minutes of wall time, coverage and mutants about 20, formal 10.5, or about 30 more when the FIFO's order proof runs out of time); the wall time of a whole run at eight jobs on an idle machine was not measured | `.ci/run` with `/usr/bin/time`, see the verification plan |
 | Core clock, worst setup slack of each of 14 core units synthesized alone at the slow corner (ideal clock, no placement, 30 % of the cycle outside the unit's ports) | 400 MHz | met by every unit: worst +0.40 ns (`icn_fe`, port to port), worst register to register +1.22 ns (`icn_time`); see the synthesis README | `make synth-units` |
-| Core clock, worst setup slack at the slow corner after full-size synthesis, before placement (ideal clocks, fanout trees of `BUFx4` above 24 loads) | 400 MHz | met: +1.34 ns, no failing endpoint; worst path from one writer's end-event slot pointer to another writer's slots, 25 cells | `make synth` |
+| Core clock, worst setup slack at the slow corner after full-size synthesis, before placement (ideal clocks, fanout trees of `BUFx4` above 24 loads) | 400 MHz | met: +1.34 ns, no failing endpoint; worst path from one writer's end-event slot pointer to another writer's slots, 25 cells. Measured before the present FIFO handshake, shared pick and table-size parameters, whose changed units were timed alone with `make synth-units` | `make synth` |
 | Cells after full-size synthesis | none stated | 1,375,535 (209,832 of them flops), 336,888 um2 with the macros; per unit in the synthesis README | `make synth` |
 | RAM macros after full-size synthesis | none stated | 40 `fakeram7_2048x39` and 42 `fakeregfile_128x64`, 145,712 um2 | `make synth` |
+| Layout of the four-spur, one-trunk build, unit by unit (see the synthesis README) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | missed so far: 8 of the 21 units have finished, and each of them passed (the largest the spur scheduler, 49,508 cells, +0.43 ns setup and +0.06 ns hold at WC); the other 13 have no result yet, and the top-level wiring between units is not laid out | `make pnr` |
+| Layout build's netlist from X in Icarus: control outputs known after reset, ID read, a frame from trunk 0 flooded and started on all four spurs | pass | pass (659,540 cells, 16.3 us simulated in 996 CPU seconds) | `make synth-layout`, `make gate GATE_CONFIG=layout` |
 
 The top-level figures are printed by `make test` (`blocking_spur_ns`, `timestamp_worst_cycles`,
 `frer_duplicates`, `frer_losses`). A test that fails is listed with its reason in
@@ -116,7 +118,7 @@ make lint elab test coverage formal mutants
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the equivalence proofs of `dv/mutants/equiv` |
 | `make model` | the Murphi models of the merge link and the FRER pipeline (outside CI) |
 | `make regress` | the longer runs outside CI: two more FRER replication parts on their own seeds and the FRER unit test with 600 replication runs |
-| `make synth`, `make synth-layout`, `make pnr`, `make gate` | synthesis and timing, synthesis of the layout build, layout, and the gate-level reset check (outside CI; `GATE_CONFIG=layout` checks the netlist of `make synth-layout`) |
+| `make synth`, `make synth-layout`, `make pnr`, `make gate` | synthesis and timing, synthesis of the layout build, layout of the layout build unit by unit, and the gate-level reset check (outside CI; `GATE_CONFIG=layout` checks the netlist of `make synth-layout`) |
 | `make synth-units` | synthesis and timing of the core units one at a time (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys 0.69 with its slang frontend, Icarus Verilog 13,

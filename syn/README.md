@@ -303,7 +303,36 @@ default reach of detailed placement, so `DETAIL_PLACEMENT_ARGS` lets a cell move
 These units were laid out by `make pnr` (with `PNR_UNITS` set) on a machine shared with other
 builds, several at a time. Cells exclude fill and tap cells, and slacks are in ps.
 
-@@LAYOUT_TABLE@@
+| Unit | Module and parameters | Cells | Macros | Area (um2) | Utilization | Nets routed | DRC | WC setup WNS / TNS | WC hold | BC setup WNS / TNS | BC hold |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| spur_port | `icn_spur_port` (PORT 0) | 16,295 | 0 | 2,262 | 58.0 % | 16,455 of 16,455 | 0 | +555.2 / 0.0 | +30.6 | +800.7 / 0.0 | +24.7 |
+| trunk_port | `icn_trunk_port` (PORT 12) | not finished | | | | | | | | | |
+| reassembly | `icn_reassembly` (NUM_PORTS 14 PRESENT 4111) | not finished | | | | | | | | | |
+| writer | `icn_bqm_writer` (PORT 0) | 2,926 | 0 | 439 | 56.2 % | 2,944 of 2,944 | 0 | +1064.9 / 0.0 | +23.2 | +1422.5 / 0.0 | +32.2 |
+| reader | `icn_bqm_reader` (PORT 0) | 4,936 | 0 | 654 | 58.8 % | 5,054 of 5,054 | 0 | +972.2 / 0.0 | +21.7 | +1391.6 / 0.0 | +31.2 |
+| sched_spur | `icn_sched` (PORT 0) | 49,508 | 1 | 6,427 | 55.3 % | 49,545 of 49,545 | 0 | +432.8 / 0.0 | +60.4 | +741.6 / 0.0 | +9.9 |
+| sched_trunk | `icn_sched` (PORT 12) | not finished | | | | | | | | | |
+| sched_host | `icn_sched` (PORT 14) | not finished | | | | | | | | | |
+| sched_regs | `icn_sched_regs` (PORT_PRESENT 20495) | not finished | | | | | | | | | |
+| bqm | `icn_bqm` (BUF_CELLS 512 NUM_DESC 512) | not finished | | | | | | | | | |
+| hdr | `icn_hdr` (SID_ENTRIES 16 FRER_FUNCS 64) | 22,720 | 0 | 2,873 | 57.2 % | 23,708 of 23,708 | 0 | +316.3 / 0.0 | +37.4 | +691.1 / 0.0 | +31.2 |
+| fwd | `icn_fwd` (FDB_ENTRIES 256) | not finished | | | | | | | | | |
+| qci | `icn_qci` (FILTERS 32 GATES 8 METERS 8 FRER_FUNCS 64) | not finished | | | | | | | | | |
+| frer | `icn_frer` (FUNCS 64) | not finished | | | | | | | | | |
+| mib | `icn_mib` (NUM_SRC 19 COUNT_SRC 524264) | not finished | | | | | | | | | |
+| ts | `icn_ts` (NUM_SPUR 4 NUM_TRUNK 1) | not finished | | | | | | | | | |
+| regs | `icn_regs` (REGION_PRESENT 8191) | not finished | | | | | | | | | |
+| host | `icn_host` | 3,959 | 4 | 1,596 | 42.8 % | 4,259 of 4,259 | 0 | +853.3 / 0.0 | +30.2 | +933.1 / 0.0 | +10.8 |
+| time | `icn_time` | 5,385 | 0 | 750 | 56.8 % | 5,392 of 5,392 | 0 | +1110.2 / 0.0 | +19.6 | +1458.0 / 0.0 | +24.5 |
+| fe | `icn_fe` | not finished | | | | | | | | | |
+| tick | `icn_tick` (PERIOD 400000) | 101 | 0 | 16 | 63.0 % | 102 of 102 | 0 | +1522.4 / 0.0 | +5.8 | +1647.9 / 0.0 | +30.9 |
+
+Every unit that finished passed, each on its first run. The rest had not finished when these
+figures were taken: some were still routing, some were queued behind them, and the first runs of
+`icn_fe`, `icn_frer` and `icn_reassembly` were stopped, the first at pin placement (see above)
+and the others to free memory for the scheduler, and were queued again. A unit marked "not
+finished" has no layout result yet. The spur scheduler took 2 hours 24 minutes in all on four
+threads, on a machine shared with other builds, with a peak of 13.6 GB in detailed routing.
 
 ## Gate-level check
 
