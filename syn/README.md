@@ -319,7 +319,7 @@ builds, several at a time. Cells exclude fill and tap cells, and slacks are in p
 | fwd | `icn_fwd` (FDB_ENTRIES 256) | not finished | | | | | | | | | |
 | qci | `icn_qci` (FILTERS 32 GATES 8 METERS 8 FRER_FUNCS 64) | not finished | | | | | | | | | |
 | frer | `icn_frer` (FUNCS 64) | not finished | | | | | | | | | |
-| mib | `icn_mib` (NUM_SRC 19 COUNT_SRC 524264) | not finished | | | | | | | | | |
+| mib | `icn_mib` (NUM_SRC 19 COUNT_SRC 524264) | 10,424 | 4 | 2,395 | 43.4 % | 11,151 of 11,151 | 0 | +155.6 / 0.0 | +33.7 | +621.2 / 0.0 | +2.6 |
 | ts | `icn_ts` (NUM_SPUR 4 NUM_TRUNK 1) | not finished | | | | | | | | | |
 | regs | `icn_regs` (REGION_PRESENT 8191) | not finished | | | | | | | | | |
 | host | `icn_host` | 3,959 | 4 | 1,596 | 42.8 % | 4,259 of 4,259 | 0 | +853.3 / 0.0 | +30.2 | +933.1 / 0.0 | +10.8 |
