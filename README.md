@@ -82,7 +82,7 @@ weaknesses found by reading that no test drives, are listed in `doc/verification
 | Core clock, worst setup slack at the slow corner after full-size synthesis, before placement (ideal clocks, fanout trees of `BUFx4` above 24 loads) | 400 MHz | met: +1.34 ns, no failing endpoint; worst path from one writer's end-event slot pointer to another writer's slots, 25 cells. Measured before the present FIFO handshake, shared pick and table-size parameters, whose changed units were timed alone with `make synth-units` | `make synth` |
 | Cells after full-size synthesis | none stated | 1,375,535 (209,832 of them flops), 336,888 um2 with the macros; per unit in the synthesis README | `make synth` |
 | RAM macros after full-size synthesis | none stated | 40 `fakeram7_2048x39` and 42 `fakeregfile_128x64`, 145,712 um2 | `make synth` |
-| Layout of the four-spur, one-trunk build, unit by unit (see the synthesis README) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | missed so far: 9 of the 21 units have finished, and each of them passed (the largest the spur scheduler, 49,508 cells, +0.43 ns setup and +0.06 ns hold at WC); the other 12 have no result yet, and the top-level wiring between units is not laid out | `make pnr` |
+| Layout of the four-spur, one-trunk build, unit by unit (see the synthesis README) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | missed so far: 10 of the 21 units have finished, and each of them passed (the largest the spur scheduler, 49,508 cells, +0.43 ns setup and +0.06 ns hold at WC); the other 11 have no result yet, and the top-level wiring between units is not laid out | `make pnr` |
 | Layout build's netlist from X in Icarus: control outputs known after reset, ID read, a frame from trunk 0 flooded and started on all four spurs | pass | pass (659,540 cells, 16.3 us simulated in 996 CPU seconds) | `make synth-layout`, `make gate GATE_CONFIG=layout` |
 
 The top-level figures are printed by `make test` (`blocking_spur_ns`, `timestamp_worst_cycles`,

@@ -306,7 +306,7 @@ builds, several at a time. Cells exclude fill and tap cells, and slacks are in p
 | Unit | Module and parameters | Cells | Macros | Area (um2) | Utilization | Nets routed | DRC | WC setup WNS / TNS | WC hold | BC setup WNS / TNS | BC hold |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | spur_port | `icn_spur_port` (PORT 0) | 16,295 | 0 | 2,262 | 58.0 % | 16,455 of 16,455 | 0 | +555.2 / 0.0 | +30.6 | +800.7 / 0.0 | +24.7 |
-| trunk_port | `icn_trunk_port` (PORT 12) | not finished | | | | | | | | | |
+| trunk_port | `icn_trunk_port` (PORT 12) | 16,845 | 0 | 2,317 | 58.4 % | 16,947 of 16,947 | 0 | +444.2 / 0.0 | +32.9 | +752.4 / 0.0 | +9.8 |
 | reassembly | `icn_reassembly` (NUM_PORTS 14 PRESENT 4111) | not finished | | | | | | | | | |
 | writer | `icn_bqm_writer` (PORT 0) | 2,926 | 0 | 439 | 56.2 % | 2,944 of 2,944 | 0 | +1064.9 / 0.0 | +23.2 | +1422.5 / 0.0 | +32.2 |
 | reader | `icn_bqm_reader` (PORT 0) | 4,936 | 0 | 654 | 58.8 % | 5,054 of 5,054 | 0 | +972.2 / 0.0 | +21.7 | +1391.6 / 0.0 | +31.2 |
