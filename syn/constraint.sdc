@@ -23,22 +23,18 @@ set line_ports {}
 # Every spur and trunk has its own receive and transmit clock, so each port bit gets its
 # own clock. The netlist writes a one-bit bus as a plain port (gmii_rx_clk rather than
 # gmii_rx_clk[0] in the layout build), so ports are looked up through line_port.
-proc line_port {name index} {
-  set port [get_ports -quiet "$name\[$index\]"]
-  if {[llength $port] == 0} {
-    set port [get_ports $name]
-  }
-  return $port
-}
-
-# Inside a port unit the line resets are rst_rx_n and rst_tx_n.
-proc reset_port {name unit_name index} {
+# Inside a port unit a line reset has the unit's own name (rst_rx_n or rst_tx_n), which
+# unit_name gives.
+proc line_port {name index {unit_name ""}} {
   set port [get_ports -quiet "$name\[$index\]"]
   if {[llength $port] == 0} {
     set port [get_ports -quiet $name]
   }
+  if {[llength $port] == 0 && $unit_name ne ""} {
+    set port [get_ports -quiet $unit_name]
+  }
   if {[llength $port] == 0} {
-    set port [get_ports $unit_name]
+    error "no port $name\[$index\]"
   }
   return $port
 }
@@ -68,27 +64,29 @@ set line_groups {}
 # rising edge of mii_rx_clk, and transmit data must change 0 to 25 ns after mii_tx_clk.
 foreach index [line_indices mii_rx_clk] {
   set clock mii_rx_clk_$index
+  set reset [line_port rst_spur_rx_n $index rst_rx_n]
   create_clock -name $clock -period $mii_period [line_port mii_rx_clk $index]
   set inputs [concat [line_bits mii_rxd 4 $index] [line_port mii_rx_dv $index] \
                 [line_port mii_rx_er $index]]
   set_input_delay -clock $clock -max [expr {$mii_period - 10000}] $inputs
   set_input_delay -clock $clock -min 10000 $inputs
-  lappend line_ports {*}$inputs [line_port mii_rx_clk $index] [reset_port rst_spur_rx_n rst_rx_n $index]
-  set_input_delay -clock $clock -max 10000 [reset_port rst_spur_rx_n rst_rx_n $index]
-  set_input_delay -clock $clock -min 0 [reset_port rst_spur_rx_n rst_rx_n $index]
+  lappend line_ports {*}$inputs [line_port mii_rx_clk $index] $reset
+  set_input_delay -clock $clock -max 10000 $reset
+  set_input_delay -clock $clock -min 0 $reset
   lappend line_groups $clock
 }
 
 foreach index [line_indices mii_tx_clk] {
   set clock mii_tx_clk_$index
+  set reset [line_port rst_spur_tx_n $index rst_tx_n]
   create_clock -name $clock -period $mii_period [line_port mii_tx_clk $index]
   set outputs [concat [line_bits mii_txd 4 $index] [line_port mii_tx_en $index] \
                  [line_port mii_tx_er $index]]
   set_output_delay -clock $clock -max [expr {$mii_period - 25000}] $outputs
   set_output_delay -clock $clock -min 0 $outputs
-  lappend line_ports {*}$outputs [line_port mii_tx_clk $index] [reset_port rst_spur_tx_n rst_tx_n $index]
-  set_input_delay -clock $clock -max 10000 [reset_port rst_spur_tx_n rst_tx_n $index]
-  set_input_delay -clock $clock -min 0 [reset_port rst_spur_tx_n rst_tx_n $index]
+  lappend line_ports {*}$outputs [line_port mii_tx_clk $index] $reset
+  set_input_delay -clock $clock -max 10000 $reset
+  set_input_delay -clock $clock -min 0 $reset
   lappend line_groups $clock
 }
 
@@ -97,19 +95,21 @@ foreach index [line_indices mii_tx_clk] {
 # held 0.5 ns after it.
 foreach index [line_indices gmii_rx_clk] {
   set clock gmii_rx_clk_$index
+  set reset [line_port rst_trunk_rx_n $index rst_rx_n]
   create_clock -name $clock -period $gmii_period [line_port gmii_rx_clk $index]
   set inputs [concat [line_bits gmii_rxd 8 $index] [line_port gmii_rx_dv $index] \
                 [line_port gmii_rx_er $index]]
   set_input_delay -clock $clock -max [expr {$gmii_period - 2000}] $inputs
   set_input_delay -clock $clock -min 0 $inputs
-  lappend line_ports {*}$inputs [line_port gmii_rx_clk $index] [reset_port rst_trunk_rx_n rst_rx_n $index]
-  set_input_delay -clock $clock -max 1000 [reset_port rst_trunk_rx_n rst_rx_n $index]
-  set_input_delay -clock $clock -min 0 [reset_port rst_trunk_rx_n rst_rx_n $index]
+  lappend line_ports {*}$inputs [line_port gmii_rx_clk $index] $reset
+  set_input_delay -clock $clock -max 1000 $reset
+  set_input_delay -clock $clock -min 0 $reset
   lappend line_groups $clock
 }
 
 foreach index [line_indices gmii_tx_clk] {
   set clock gmii_tx_clk_$index
+  set reset [line_port rst_trunk_tx_n $index rst_tx_n]
   set forwarded gmii_gtx_clk_$index
   set source [line_port gmii_tx_clk $index]
   create_clock -name $clock -period $gmii_period $source
@@ -119,10 +119,9 @@ foreach index [line_indices gmii_tx_clk] {
                  [line_port gmii_tx_er $index]]
   set_output_delay -clock $forwarded -max 2500 $outputs
   set_output_delay -clock $forwarded -min -500 $outputs
-  lappend line_ports {*}$outputs $source [line_port gmii_gtx_clk $index] \
-    [reset_port rst_trunk_tx_n rst_tx_n $index]
-  set_input_delay -clock $clock -max 1000 [reset_port rst_trunk_tx_n rst_tx_n $index]
-  set_input_delay -clock $clock -min 0 [reset_port rst_trunk_tx_n rst_tx_n $index]
+  lappend line_ports {*}$outputs $source [line_port gmii_gtx_clk $index] $reset
+  set_input_delay -clock $clock -max 1000 $reset
+  set_input_delay -clock $clock -min 0 $reset
   lappend line_groups [list $clock $forwarded]
 }
 
