@@ -193,8 +193,9 @@ A lookup hit on a dynamic entry does not refresh its age. Only a learn does.
 
 Aging runs one pass over all buckets every ``AGE_TIME`` microseconds, counted from the end of
 the reset walk and restarted by every write of ``AGE_TIME``. A pass decrements the age of
-each dynamic entry whose age is not 0 and removes each whose age is already 0. A dynamic entry
-that is not refreshed is therefore removed between 3 and 4 periods after its last learn. An
+each dynamic entry whose age is not 0 and removes each whose age is already 0. A pass visits
+every bucket within 5 us of the start of its period. A dynamic entry that is not refreshed is
+therefore removed between 3 and 4 periods after its last learn, give or take that pass. An
 ``AGE_TIME`` of 0 stops aging.
 
 Egress editing
@@ -228,16 +229,17 @@ at the moment the frame-end pipeline takes it:
 
 #. the queue's cells plus the frame's cells are no more than ``CLASS_LIMIT`` of its class;
 #. the queue holds fewer frames than ``FRAME_LIMIT``;
-#. the free cell count is at least ``CELL_RESERVE``;
+#. the free cell count, without the frame's own cells, is at least ``CELL_RESERVE``;
 #. a descriptor is free beyond those already reserved, and, for a class outside
    ``DESC_RESERVE_CLASSES``, more than ``DESC_RESERVE`` descriptors are free;
 #. the frame is no longer than the queue's ``QUEUE_MAX_SDU``, where that is not 0.
 
-A copy refused by rule 5 is counted as ``TX_MAX_SDU`` at its egress port, so a frame that fits
-no gate window never blocks its queue. Otherwise a copy refused by rule 4 is counted as
-``NO_DESC``, and any other refused copy as ``ADMISSION``. A frame with no admitted copy uses no descriptor and its cells are freed at once.
-A frame whose ingress writer finds no free cell is dropped as ``NO_BUFFER``. A frame takes
-``ceil(length / 128)`` cells, where the length includes the FCS.
+A copy refused by rule 5 is counted as ``TX_MAX_SDU`` at its egress port, so a frame that fits no
+gate window never blocks its queue. Otherwise a copy that meets rules 1 to 3 but is refused by
+rule 4 is counted as ``NO_DESC``, and any other refused copy as ``ADMISSION``. A frame with no
+admitted copy uses no descriptor and its cells are freed at once. A frame whose ingress writer
+finds no free cell is dropped as ``NO_BUFFER``. A frame takes ``ceil(length / 128)`` cells, where
+the length includes the FCS.
 
 Scheduled traffic
 -----------------
@@ -301,8 +303,8 @@ List changes
 
 Software writes the admin list and the admin base time, cycle time and list length, then writes
 ``GATE_CMD`` bit 0 (ConfigChange). The write completes once the engine has read the whole admin
-list, which takes up to 200 core cycles. The change is then checked and is refused when any of
-these holds:
+list and accepted or refused the change, which takes up to 200 core cycles. The change is
+refused when any of these holds:
 
 #. the list length is outside 1 to 64, or the cycle time or the interval of an entry of the list
    is outside 40 to 999,999,999 ns, or an entry has the reserved operation;
@@ -318,7 +320,9 @@ An accepted change sets ConfigPending, and its base time becomes the ConfigChang
 list starts exactly at its base time. The old list runs every cycle that ends at or before the
 base time, then keeps the gate states it had at the end of its last such cycle until the base
 time. A cycle that was already running when the change was accepted and that ends after the base
-time is cut at the base time. When no list is running, every gate stays open until the base time.
+time is cut at the base time. A hold that has risen ahead of an event that an accepted change
+cancels falls when the change is accepted. When no list is running, every gate stays open until
+the base time.
 At the base time the new list becomes operational with its first entry, ConfigPending clears,
 the operational registers take the new values, and interrupt status bit 8 (``GATE_CHANGE``) is
 set.
@@ -347,7 +351,8 @@ The fit check decides whether a frame can start. It works with byte times of 800
 which covers the time from the choice of a frame to its first preamble byte on the wire. A frame
 of ``L`` bytes (DA to FCS, as stored) needs ``8 + L + T + 12 + A`` byte times, where ``T`` leaves
 room for the tags that egress editing may insert: 4 bytes for a VLAN tag, plus 6 bytes for an
-R-TAG on a port that ``FRER_PORT_RTAG`` sets to insert. For example, a 1,000-byte frame on a trunk
+R-TAG on a port that ``FRER_PORT_RTAG`` sets to insert. ``T`` is the same for every frame of the
+port, whether or not egress editing changes it. For example, a 1,000-byte frame on a trunk
 that inserts R-TAGs needs 1,080 byte times (8.64 us). The host port has no fit check, hold or
 overrun counting.
 
@@ -370,15 +375,15 @@ brings, and a frame that needs more than the events found so far waits.
 Hold is asserted by a SetAndHoldMAC entry and released by a SetAndReleaseMAC entry and by a swap,
 unless the new list's first entry is SetAndHoldMAC. Hold is also asserted ahead of every event
 that closes the gate of a preemptable class (its bit set in ``PORT_PREEMPT``), that is, an event
-whose gate states close a gate that is open in the entry before it, and this hold is released
-as that event takes effect. Both kinds of event get hold early, so that the preemptable
-transmission can end before the event. Hold rises ``HL = 143 + 64 * addFragSize + A`` byte times
-before the event, where 143 byte times are a 123-byte unsplittable fragment with its preamble,
-SMD, fragment count and gap. This applies from the moment the event is one of E1 to E4, so an
-event that comes closer than ``HL`` after the event before it gets hold late. Hold ahead of a
-close depends only on ``PORT_PREEMPT`` and the list, not on the state of the merge sublayer. For
+whose gate states close a gate that is open in the entry before it, and this hold is released one
+core cycle after that event takes effect. Both kinds of event get hold early, so that the
+preemptable transmission can end before the event. Hold rises ``HL = 143 + 64 * addFragSize + A``
+byte times before the event, where 143 byte times are a 123-byte unsplittable fragment with its
+preamble, SMD, fragment count and gap. This applies from the moment the event is one of E1 to E4,
+so an event that comes closer than ``HL`` after the event before it gets hold late. Hold ahead of
+a close depends only on ``PORT_PREEMPT`` and the list, not on the state of the merge sublayer. For
 example, a list whose entry 1 is a SetGateStates entry that closes preemptable class 0 asserts
-hold ``HL`` before entry 1 starts and releases it as entry 1 starts.
+hold ``HL`` before entry 1 starts and releases it one core cycle after entry 1 starts.
 
 A release while another event that asserts hold early is one of E1 to E4 and within ``HL``
 leaves hold asserted without a break, so ``MM_HOLD`` counts no new rise. The same holds at a swap
@@ -411,7 +416,8 @@ yet, as an express frame can. Hold then keeps that frame off the wire at its clo
 A preemptable frame that has been chosen but has not started when hold rises, because express
 frames, a verify or a respond went first, starts when hold is released. When that hold is the one
 ahead of the frame's own close, the frame starts after its gate has closed. It is not on the wire
-at the close and does not count ``TX_OVERRUN``.
+at the close and does not count ``TX_OVERRUN``. A preempted frame likewise resumes when hold is
+released, even after its own gate has closed.
 
 Transmission overrun
 ~~~~~~~~~~~~~~~~~~~~
@@ -608,12 +614,13 @@ Verify and respond
 ~~~~~~~~~~~~~~~~~~
 
 When preemption is enabled and ``disableVerify`` is clear, the port sends a verify mPacket and
-waits ``verifyTime`` milliseconds (``PORT_MM_CTRL`` bits 14:8, 1 to 128, 0 read as 128) for a
-respond. Without one it sends another, up to ``verifyLimit`` verifies in all (bits 19:16, 1 to
-15, 0 read as 1). Each wait is counted on a free-running 1 ms tick from the moment the verify
-enters the transmit FIFO, at most 4 line clocks before its first preamble byte, and ends on the
-tick after ``verifyTime`` whole ticks, so it lasts at least ``verifyTime`` and less than
-``verifyTime`` + 1 ms. The wait after the last verify is timed the same way.
+waits ``verifyTime`` milliseconds (``PORT_MM_CTRL`` bits 14:8, 1 to 128, 0 taken as 128) for a
+respond. Without one it sends another, up to ``verifyLimit`` verifies in all (bits 19:16, 1 to 15,
+0 taken as 1). ``PORT_MM_CTRL`` reads back as written. Each wait is counted on a free-running 1 ms
+tick from the moment the verify enters the transmit FIFO, at most 4 line clocks before its first
+preamble byte, and ends on the tick after ``verifyTime`` whole ticks, so it lasts at least
+``verifyTime`` and less than ``verifyTime`` + 1 ms. The wait after the last verify is timed the
+same way.
 
 A respond received while waiting ends verification with success. When the last wait ends
 without one, verification has failed: the status reads failed, ``MM_VERIFY_FAIL`` is counted,
@@ -692,7 +699,8 @@ its drop reason, each frame reassembled from two or more mPackets with a good FC
 ``MM_ASS_OK``, and each SMD-C mPacket with a valid fragment count byte counts ``MM_FRAG_RX``, whether it is
 accepted or refused. Each continuation sent
 counts ``MM_FRAG_TX``. A receive disabled or cut off port drops a start fragment as
-``RX_DISABLED`` and drops the continuations of a frame it did not open without counting them.
+``RX_DISABLED`` and drops the continuations of a frame it did not open without counting them,
+in ``MM_FRAG_RX`` or anywhere else.
 
 Stream identification
 ---------------------
@@ -974,14 +982,14 @@ after the write.
 R-TAG editing
 ~~~~~~~~~~~~~
 
-Each line port has an R-TAG setting in ``FRER_PORT_RTAG``. On a port set to insert, a frame
-that was numbered by a generation function leaves with an R-TAG holding its number. On a port
-set to remove, a frame that arrived with an R-TAG leaves without it. Every other frame keeps its
-R-TAG or its lack of one. An inserted R-TAG follows the VLAN tag when the frame leaves tagged,
-and the SA otherwise. An edited frame gets a new FCS, a frame that becomes shorter than 64 bytes
-is padded to 64, and an inserted R-TAG makes the frame 6 bytes longer, up to 1,532 bytes. Frames
-sent to the host port, trapped frames and frames injected by the host are never edited, as
-under "Egress editing".
+Each line port has an R-TAG setting in ``FRER_PORT_RTAG``, which applies to frames as they leave.
+On a port set to insert, a frame that was numbered by a generation function leaves with an R-TAG
+holding its number. On a port set to remove, a frame that arrived with an R-TAG leaves without it.
+Every other frame keeps its R-TAG or its lack of one. An inserted R-TAG follows the VLAN tag when
+the frame leaves tagged, and the SA otherwise. An edited frame gets a new FCS, a frame that
+becomes shorter than 64 bytes is padded to 64, and an inserted R-TAG makes the frame 6 bytes
+longer, up to 1,532 bytes. Frames sent to the host port, trapped frames and frames injected by the
+host are never edited, as under "Egress editing".
 
 Drop reasons
 ------------
@@ -1025,12 +1033,14 @@ Port guards
 The guards protect each spur. Trunks have none.
 
 The jabber guard counts the byte times of each receive burst (``rx_dv`` high), preamble and SFD
-included. When the count passes ``JABBER_LIMIT`` (is greater than it), the frame is discarded as ``JABBER``, receive is cut off, ``RX_CUTOFF`` is
-counted and the ``RX_CUTOFF`` interrupt status is set. A re-enable written while the guard has
-not cut the port off is ignored and not counted, and the same holds for transmit. While cut off the port receives nothing,
-and each frame that arrives is counted as ``RX_DISABLED``. Writing 1 to ``PORT_REENABLE`` bit 0
-restores receive from the next frame start and counts ``RX_REENABLE``. A re-enable while
-``rx_dv`` is still high waits for it to fall.
+included. When the count passes ``JABBER_LIMIT`` (is greater than it), the frame is discarded as
+``JABBER``, receive is cut off, ``RX_CUTOFF`` is counted and the ``RX_CUTOFF`` interrupt status is
+set. A re-enable written while the guard has not cut the port off is ignored and not counted, and
+the same holds for transmit. While cut off the port receives nothing, and each frame that arrives
+is counted as ``RX_DISABLED``. A burst that jabbers while the port is already cut off counts
+nothing more. Writing 1 to ``PORT_REENABLE`` bit 0 restores receive from the next frame start and
+counts ``RX_REENABLE``. A re-enable while ``rx_dv`` is still high waits for it to fall.
+``PORT_STATUS`` bit 0 clears at the write.
 
 The receive timeout ends a frame when no nibble arrives for ``RX_TIMEOUT`` core cycles in
 mid-frame, which happens when the PHY's receive clock stops. While the clock runs with
@@ -1058,9 +1068,9 @@ and bit 2 during the reset walk.
 
 Each frame the MAC takes for transmission is counted once: as ``TX_FRAMES`` when the last byte
 of its 12-byte gap has been written, as ``TX_UNDERRUN``, or as ``PORT_DOWN``. A transmit reset,
-watchdog flush or transmit disable in the first 3 gap bytes on a spur (6 on a trunk) counts the
-frame as ``PORT_DOWN`` even though it left whole, because the core cannot tell. A jabbering burst that
-starts while receive is disabled still cuts the port off.
+watchdog flush or transmit disable in the first 3 gap bytes on a spur (6 on a trunk) counts a
+frame that left whole either as ``TX_FRAMES`` or as ``PORT_DOWN``, because the core cannot
+tell. A jabbering burst that starts while receive is disabled still cuts the port off.
 
 Resets
 ------
@@ -1125,7 +1135,8 @@ other frame, and is never edited. A copy for a port that is not present is count
 outside 60 to 1,518 returns ``pslverr`` and starts nothing. The host port has no transmit
 counters, and software counts the frames it extracts. ``HOST_TX_STATUS`` bit 0 is set while a frame is being written or injected. Writing
 ``HOST_TX_CTRL`` while it is set, or more data words than the length needs, returns
-``pslverr``.
+``pslverr``. Busy clears when the frame has been handed to the buffer, before its admission, so
+a limit written just after may still apply to it.
 
 Frames queued for port 14 are extracted one at a time into a 2 KiB buffer. ``HOST_RX_STATUS``
 shows whether a frame is ready, its length including FCS and its ingress port. Each read of
@@ -1142,9 +1153,8 @@ On every core cycle it adds ``INCR_NS`` nanoseconds and ``INCR_FRAC`` / 2^32 nan
 2.5 ns after reset. Nanoseconds roll over into seconds at 10^9. The time bus shows the time
 every cycle. ``ptp_pps`` is high while the nanoseconds are below ``PPS_WIDTH``. Software can set
 the time, or add a signed offset in nanoseconds (magnitude below 10^9), through ``TIME_CMD``. The
-``PPS`` interrupt status is set at each second boundary that the clock reaches by counting, and
-when an added offset carries it into the next second. A set never sets it, and neither does a
-backward offset, except that a boundary reached by counting in the same cycle still counts.
+``PPS`` interrupt status is set in every cycle in which the seconds advance, by counting or by an
+added offset, and never by a set.
 
 Timestamps
 ----------
@@ -1203,8 +1213,8 @@ of an empty FIFO is ignored.
 
 The switch follows up to four requesting frames at once, each from its injection until every
 copy has been sent or dropped. Software must keep no more than four in the switch. A fifth one
-takes the place of the oldest, and the copies of the oldest that are sent after that add no
-entry.
+takes the place of the oldest, and the copies of the oldest that its ports have not yet taken
+for transmission add no entry.
 
 Registers (0x9000)
 ~~~~~~~~~~~~~~~~~~
@@ -1345,7 +1355,9 @@ which the next read of the high word of the same pair returns, so the pair reads
 =======  ====================  ==================================================
 Counter  Name                  Counts
 =======  ====================  ==================================================
-0        ``RX_FRAMES``         frames received with good FCS and legal length
+0        ``RX_FRAMES``         frames received whole with good FCS, legal length
+                               and no ``rx_er``, cut-off or reset, also when they
+                               are dropped afterwards
 1, 2     ``RX_OCTETS``         their bytes, DA to FCS, low and high word
 3        ``TX_FRAMES``         frames transmitted whole
 4, 5     ``TX_OCTETS``         their bytes, DA to FCS, low and high word
