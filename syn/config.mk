@@ -94,6 +94,11 @@ export PLACE_DENSITY    = 0.60
 # the nearest row may be past the default reach of detailed placement.
 export DETAIL_PLACEMENT_ARGS = -max_displacement {40 30}
 
+# Hold repair after clock tree synthesis and after global routing may use more buffers than the
+# stock budget (see syn/repair_buffers.tcl).
+export PRE_CTS_TCL          = $(ICN_ROOT)/syn/repair_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(ICN_ROOT)/syn/repair_buffers.tcl
+
 # Routed nets and per-corner slack for syn/pnr_report.py
 export POST_FINAL_REPORT_TCL = $(ICN_ROOT)/syn/layout_summary.tcl
 
