@@ -271,8 +271,11 @@ and produces the header result laid out in ``icn_hdr_result.vh``:
    ``done_*`` with the cell and the client that posted it. Each writer takes the pulse that
    names its own client.
 
-A host-port post skips the lookups and uses the directed mask and class, with the untagged mask
-all ones so the frame is sent as written.
+A host-port post skips the lookups and the membership check. It uses the directed mask less
+port 14 and the directed class, with the untagged mask all ones so the frame is sent as written.
+Its result gives ``ICN_RSN_RX_DISABLED`` when the receive enable of port 14 is off at the post,
+and ``ICN_RSN_NO_DEST`` when the mask is empty, which is also the case for a mask of port 14
+alone.
 
 The SA is not learned here. Learning happens at frame end, so a frame that fails its FCS never
 changes the FDB.

@@ -232,7 +232,8 @@ Test                 What it checks
                      address, station moves, aging, every software command and commands racing
                      learns, lookups in order, full table dumps against a model
 ``unit-hdr``         parsing of tags, priority tags, trap and PTP, membership, receive disabled,
-                     host posts, throughput of one frame every 8 cycles
+                     host posts with their receive enable and with a mask that is empty or names
+                     port 14 alone, throughput of one frame every 8 cycles
 ``unit-fe``          drop counting, learning only from good frames, port down, admission results,
                      the Qci unit in front of the decision stage passing every frame, and
                      dropping every frame at a closed gate in one phase

@@ -496,9 +496,13 @@ module icn_hdr #(
   wire [14:0] hdr_f_mask = hdr_f_base & ~hdr_f_inport;
   wire hdr_f_member = |(hdr_f_members & hdr_f_inport);
 
+  // an injected frame keeps its directed mask less port 14 and skips the VLAN check
+  wire [14:0] hdr_f_host_mask = hdr_vq[P_HMASK_LSB+:15] & ~hdr_f_inport;
+
   reg [4:0] hdr_f_reason;
   always @(*) begin
     if (!hdr_vq[P_RX_EN_BIT]) hdr_f_reason = ICN_RSN_RX_DISABLED;
+    else if (hdr_vq_host) hdr_f_reason = (hdr_f_host_mask == 15'd0) ? ICN_RSN_NO_DEST : ICN_RSN_OK;
     else if (!hdr_f_member) hdr_f_reason = ICN_RSN_VLAN_INGRESS;
     else if (hdr_f_mask == 15'd0) hdr_f_reason = ICN_RSN_NO_DEST;
     else hdr_f_reason = ICN_RSN_OK;
@@ -518,9 +522,10 @@ module icn_hdr #(
     hdr_f_result[ICN_HDR_RTAG_BIT] = hdr_vq[P_RTAG_BIT];
     hdr_f_result[ICN_HDR_SEQ_LSB+:16] = hdr_vq[P_SEQ_LSB+:16];
     if (hdr_vq_host) begin
-      hdr_f_result[ICN_HDR_FWD_LSB+:15] = hdr_vq[P_HMASK_LSB+:15] & ~hdr_f_inport;
+      hdr_f_result[ICN_HDR_FWD_LSB+:15] = (hdr_f_reason == ICN_RSN_OK) ? hdr_f_host_mask : 15'd0;
       hdr_f_result[ICN_HDR_UNTAG_LSB+:15] = {15{1'b1}};
       hdr_f_result[ICN_HDR_TC_LSB+:3] = hdr_vq[P_HCLASS_LSB+:3];
+      hdr_f_result[ICN_HDR_REASON_LSB+:5] = hdr_f_reason;
     end else begin
       hdr_f_result[ICN_HDR_FWD_LSB+:15] = (hdr_f_reason == ICN_RSN_OK) ? hdr_f_mask : 15'd0;
       hdr_f_result[ICN_HDR_UNTAG_LSB+:15] = hdr_f_untagged;

@@ -227,10 +227,15 @@ module tb_hdr;
     r[44:33] = vid;
     r[47:45] = pcp;
     if (f.port == HOST) begin
-      // an injected frame goes to its mask except the host port itself
-      r[14:0]  = f.hmask & ~15'h4000;
+      // an injected frame goes to its mask except the host port itself, and meets only the
+      // receive enable and the empty-mask check
+      mask = f.hmask & ~15'h4000;
+      if (!cfg_rx_enable[HOST]) reason = 21;
+      else if (mask == 0) reason = 10;
+      r[14:0]  = (reason == 0) ? mask : 15'd0;
       r[29:15] = 15'h7FFF;
       r[32:30] = f.hclass;
+      r[55:51] = reason;
       return r;
     end
     if (trap) mask = 15'h4000;
@@ -261,6 +266,7 @@ module tb_hdr;
     f.port   = port;
     f.hmask  = 15'($urandom());
     f.hclass = 3'($urandom());
+    if ($urandom_range(0, 5) == 0) f.hmask = $urandom_range(0, 1) ? 15'h4000 : 15'h0000;
     foreach (f.bytes[i]) f.bytes[i] = 8'($urandom());
     case (kind)
       0: da = 48'hFFFFFFFFFFFF;
@@ -458,6 +464,21 @@ module tb_hdr;
     send(2, f);
     wait_idle();
     cfg_rx_enable[2] = 1'b1;
+    // injected frames: no port, port 14 alone, port 14 and port 0, then receive disabled
+    cfg_rx_enable[HOST] = 1'b1;
+    f.hclass = 3'd6;
+    f.hmask = 15'h0000;
+    send(HOST, f);
+    f.hmask = 15'h4000;
+    send(HOST, f);
+    f.hmask = 15'h4001;
+    send(HOST, f);
+    wait_idle();
+    cfg_rx_enable[HOST] = 1'b0;
+    f.hmask = 15'h0006;
+    send(HOST, f);
+    wait_idle();
+    cfg_rx_enable[HOST] = 1'b1;
   endtask
 
   initial begin
