@@ -153,7 +153,8 @@ bytes and appends a new FCS. The MAC adds preamble and SFD and keeps the 12-byte
 Once the first byte is taken, the reader must deliver each byte before the MAC needs it. If the
 line FIFO runs dry in mid-frame the MAC drives ``tx_er``, counts ``TX_UNDERRUN`` and discards
 the rest of the frame up to ``tx_last``. While the transmit side is cut off, disabled or in
-reset, the MAC takes and discards every byte, so a reader can always finish its frame.
+reset, the MAC takes and discards every byte, so a reader can always finish its frame. The host
+port does the same while its transmit is disabled.
 
 Buffer and cells
 ----------------
@@ -246,6 +247,35 @@ faster than that when every other port is busy, so the host port starts a frame 
 writer shows ``ev_slot_free``: no frame is under way and the slot the next end event will take
 is empty. Until then ``HOST_TX_STATUS`` stays busy.
 
+Host port
+---------
+
+``icn_host`` has two buffers of 2 KiB, each a RAM of 64-bit words, one for injection and one
+for extraction. Software writes a frame into the injection buffer, and the port streams it to
+its writer one byte a cycle with the FCS appended. The ``HOST_TX_CTRL`` write is the frame's
+start, so it samples the receive enable of port 14 there. A frame started while receive is
+disabled is still streamed whole, but it ends with ``ICN_RSN_RX_DISABLED``, and the frame-end
+pipeline counts it at port 14 and frees its cells like a line frame that its MAC ended with a
+reason. A disable written after the start is left to the header pipeline, as on a line port.
+
+The reader of port 14 streams frames into the extraction buffer, and ``tx_ready`` stays low
+while a frame waits there for software. With transmit disabled the port is down
+(``sts_port_down``), as a line port is after a watchdog cut-off. The queue manager flushes its
+queues and the frame-end pipeline counts the frames forwarded to it, both as ``PORT_DOWN``. The
+host port handles the frames it holds the way a line port's MAC intake does:
+
+* The frame ready in the buffer is abandoned. ``HOST_RX_STATUS``, ``HOST_RX_DATA`` and the
+  receive timestamp read 0 from then on, and a pop is ignored. The ``HOST_RX`` interrupt
+  status that the frame set stays set.
+* Every byte the reader offers is taken and dropped, so the reader can finish its frame.
+* A frame that meets the port down anywhere between its first and last byte is dropped whole,
+  even when the port comes back up before its last byte.
+
+Each abandoned frame raises ``ev_down`` once, and the frame-end pipeline counts it as
+``PORT_DOWN`` at port 14. A pop in the cycle the port goes down wins, and the frame is then
+software's and not counted. ``PORT_STATUS`` of port 14 reads 0 throughout, as that of a line
+port with transmit disabled does.
+
 Header pipeline
 ---------------
 
@@ -317,6 +347,11 @@ each frame it:
 
 Counting uses the frame-end pipeline's own event port, so one frame may need several cycles of
 counting. Every drop counts exactly one reason.
+
+The host port's abandoned frames (``host_down``) are kept in a 4-bit count and sent as
+``PORT_DOWN`` events at port 14 between two bundles, ahead of the next one. Each time the host
+port goes down it abandons the ready frame and the one being taken at most, so the count stays
+far from full, and the bound checker asserts that it never fills.
 
 Stream filtering runs ahead of the decision stage. As a good header result arrives, the frame's
 stream handle, priority, DEI and trap bit go with its length and port (kept in a side queue from

@@ -235,8 +235,9 @@ Test                 What it checks
                      host posts with their receive enable and with a mask that is empty or names
                      port 14 alone, throughput of one frame every 8 cycles
 ``unit-fe``          drop counting, learning only from good frames, port down, admission results,
-                     the Qci unit in front of the decision stage passing every frame, and
-                     dropping every frame at a closed gate in one phase
+                     the Qci unit in front of the decision stage passing every frame, dropping
+                     every frame at a closed gate in one phase, and host port drops counted one
+                     for one as ``PORT_DOWN`` at port 14 between the frames' counts
 ``unit-regs``        every register with its reset value, pslverr cases, W1C against events in
                      every cycle, interrupts, an access in the first cycle after reset
 ``unit-mib``         random events from 19 sources, merged events of the counting sources,
@@ -246,7 +247,10 @@ Test                 What it checks
 ``unit-time``        the PTP clock cycle by cycle against a model at four rates, set, capture,
                      offsets across second boundaries, 1PPS edge and width
 ``unit-host``        injection at edge lengths with FCS, extraction with back-pressure, pslverr
-                     cases
+                     cases, the receive enable taken at the ``HOST_TX_CTRL`` write and turned
+                     over during the data words, and transmit disabled: the ready frame
+                     abandoned, frames offered while down taken and dropped, a frame cut in its
+                     middle dropped to its end after the port is back up, each counted once
 ``unit-reassembly``  fragment streams on all 14 ports at once with 18 kinds of fault (lost,
                      duplicated and reordered fragments, bad counts, starts while open, orphan
                      continuations, lost finals and lost starts, cut and runt mPackets, empty

@@ -41,7 +41,10 @@ module icn_fe_sva (
     input logic [ 3:0] fe_a_cells,
     input logic        fe_hq_in_ready,
     input logic        fe_d_wait_q,
-    input logic [14:0] fe_d_rem_q
+    input logic [14:0] fe_d_rem_q,
+    input logic        host_down,
+    input logic [ 3:0] fe_h_count_q,
+    input logic        fe_h_send
 );
 
   default clocking cb @(posedge clk);
@@ -89,6 +92,10 @@ module icn_fe_sva (
   assert property (adm_rvalid |-> (adm_accept & ~fe_d_rem_q) == 15'd0);
   a_enq_subset :
   assert property (enq_valid |-> (enq_mask & ~fe_d_rem_q) == 15'd0);
+
+  // The count of host port drops never fills
+  a_host_room :
+  assert property (host_down && !fe_h_send |-> fe_h_count_q != 4'hF);
 
   // Header answers never outrun their queue
   a_hdr_room :
@@ -161,5 +168,8 @@ bind icn_fe icn_fe_sva u_fe_sva (
     .fe_a_cells    (fe_a_q[40:37]),
     .fe_hq_in_ready(fe_hq_in_ready),
     .fe_d_wait_q   (fe_d_wait_q),
-    .fe_d_rem_q    (fe_d_rem_q)
+    .fe_d_rem_q    (fe_d_rem_q),
+    .host_down     (host_down),
+    .fe_h_count_q  (fe_h_count_q),
+    .fe_h_send     (fe_h_send)
 );

@@ -19,7 +19,9 @@ module icn_host_sva (
     input logic       cfg_err,
     input logic       irq_host_rx,
     input logic       rx_ready_q,
-    input logic       pop
+    input logic       pop,
+    input logic       port_down,
+    input logic       ev_down
 );
 
   // Requests outstanding on the configuration port
@@ -64,7 +66,8 @@ module icn_host_sva (
   a_err_with_ack :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_err |-> cfg_ack);
 
-  // Extraction buffer: one frame at a time, and a frame stays ready until software pops it
+  // Extraction buffer: one frame at a time, and a frame stays ready until software pops it or
+  // the port goes down
   a_no_take_while_ready :
   assert property (@(posedge clk) disable iff (!rst_n) tx_valid && tx_ready |-> !rx_ready_q);
 
@@ -72,7 +75,18 @@ module icn_host_sva (
   assert property (@(posedge clk) disable iff (!rst_n) irq_host_rx |-> rx_ready_q);
 
   a_ready_until_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_ready_q && !pop |=> rx_ready_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_ready_q && !pop && !port_down |=> rx_ready_q);
+
+  // Port down: the ready frame is abandoned and counted, and a frame whose last byte is taken
+  // while down never becomes ready
+  a_down_abandons_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rx_ready_q && !pop && port_down |=> !rx_ready_q && ev_down);
+
+  a_down_last_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_valid && tx_ready && tx_last && port_down |=> !rx_ready_q && !irq_host_rx);
 
 endmodule
 
@@ -95,5 +109,7 @@ bind icn_host icn_host_sva u_icn_host_sva (
     .cfg_err    (cfg_err),
     .irq_host_rx(irq_host_rx),
     .rx_ready_q (rx_ready_q),
-    .pop        (pop)
+    .pop        (pop),
+    .port_down  (port_down),
+    .ev_down    (ev_down)
 );

@@ -95,6 +95,9 @@ module icn_fe (
     // egress ports that are down
     input wire [14:0] port_down,
 
+    // a frame taken for extraction was abandoned while port 14 was down
+    input wire host_down,
+
     // counter events
     output wire        mib_valid,
     input  wire        mib_ready,
@@ -121,6 +124,8 @@ module icn_fe (
   localparam [5:0] CNT_TX_MAX_SDU = ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_TX_MAX_SDU};
   localparam [5:0] CNT_FRER_DUP = ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_FRER_DUP};
   localparam [5:0] CNT_FRER_ROGUE = ICN_MIB_DROP_BASE + {1'b0, ICN_RSN_FRER_ROGUE};
+  localparam [3:0] HOST_PORT = ICN_HOST_PORT;
+  localparam HOST_CNT_W = 4;
 
   // ingress port of each writer client; client 15 + p is the preemptable writer of port p
   localparam [NC*ICN_PORT_W-1:0] CLIENT_PORTS = {
@@ -641,7 +646,20 @@ module icn_fe (
   wire        fe_m_free = !fe_m_valid_q || mib_ready;
   wire        fe_s_empty = !fe_s_single_q && (fe_s_mask_q == 15'd0);
 
-  assign fe_cq_pop = fe_s_empty && fe_cq_valid;
+  // Host port drops go out between two bundles, ahead of the next one. The host port abandons
+  // the ready frame and the one being taken at most each time it goes down, so a small count is
+  // enough, and the bound checker asserts that it never fills.
+  reg  [HOST_CNT_W-1:0] fe_h_count_q;
+  wire                  fe_h_pending = (fe_h_count_q != {HOST_CNT_W{1'b0}});
+  wire                  fe_h_send = fe_m_free && fe_s_empty && fe_h_pending;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fe_h_count_q <= {HOST_CNT_W{1'b0}};
+    else if (host_down && !fe_h_send) fe_h_count_q <= fe_h_count_q + 1'b1;
+    else if (fe_h_send && !host_down) fe_h_count_q <= fe_h_count_q - 1'b1;
+  end
+
+  assign fe_cq_pop = fe_s_empty && fe_cq_valid && !fe_h_pending;
 
   // Lowest port of the mask, as a one-hot and as a number. The number is ORed from the
   // one-hot so no priority chain sits in front of the counter select.
@@ -697,7 +715,7 @@ module icn_fe (
         fe_s_mcounter_q <= fe_cq[B_MCOUNTER_LSB+:6];
       end
       if (fe_m_free) begin
-        fe_m_valid_q <= !fe_s_empty;
+        fe_m_valid_q <= !fe_s_empty || fe_h_pending;
         if (fe_s_single_q) begin
           fe_s_single_q  <= 1'b0;
           fe_m_port_q    <= fe_s_port_q;
@@ -707,6 +725,10 @@ module icn_fe (
           fe_s_mask_q    <= fe_s_mask_q & ~fe_s_low_bit;
           fe_m_port_q    <= fe_s_low;
           fe_m_counter_q <= fe_s_low_counter;
+          fe_m_octets_q  <= 16'd0;
+        end else if (fe_h_pending) begin
+          fe_m_port_q    <= HOST_PORT;
+          fe_m_counter_q <= CNT_PORT_DOWN;
           fe_m_octets_q  <= 16'd0;
         end
       end

@@ -5,7 +5,8 @@
 // frame-end pipelines answer when every other port is busy. Frames from the host reader are
 // collected in a 2 KiB extraction buffer, and the reader is held off until software pops the
 // frame. Both buffers are 64-bit RAMs, so 32-bit register words are paired on the way in and
-// split on the way out.
+// split on the way out. With transmit disabled the port is down, and we abandon the ready frame
+// and take and drop whatever the reader still sends, as a line port's MAC does.
 
 module icn_host (
     input wire clk,
@@ -44,8 +45,16 @@ module icn_host (
     output wire irq_host_rx,
     output wire irq_host_tx,
 
+    // port 14 settings
+    input wire cfg_rx_enable,
+    input wire cfg_tx_enable,
+
     // a frame is ready for extraction
-    output wire sts_rx_ready
+    output wire sts_rx_ready,
+    output wire sts_port_down,
+
+    // a frame taken for extraction was abandoned because the port is down
+    output reg ev_down
 );
 
   // The shared include files define more than one module uses.
@@ -90,6 +99,11 @@ module icn_host (
   reg [8:0] tx_words_need_q;
   reg [8:0] tx_words_q;
   reg [31:0] tx_hold_q;
+
+  // A frame takes the receive enable of its HOST_TX_CTRL write, which is its start, and one
+  // started while receive is disabled is streamed and ended with RX_DISABLED so that the
+  // frame-end pipeline counts and frees it.
+  reg tx_rx_enable_q;
   wire [LW-1:0] ctrl_len = cfg_wdata[20+:LW];
   wire            ctrl_len_ok = (cfg_wdata[31] == 1'b0) && (ctrl_len >= TX_LEN_MIN) &&
                                 (ctrl_len <= TX_LEN_MAX);
@@ -195,6 +209,7 @@ module icn_host (
       tx_words_need_q <= 9'd0;
       tx_words_q      <= 9'd0;
       tx_hold_q       <= 32'd0;
+      tx_rx_enable_q  <= 1'b1;
       tx_idx_q        <= {LW{1'b0}};
       tx_fcs_q        <= 1'b0;
       tx_fcs_idx_q    <= 2'd0;
@@ -213,6 +228,7 @@ module icn_host (
             tx_mask_q       <= cfg_wdata[14:0];
             tx_ts_req_q     <= cfg_wdata[19];
             tx_class_q      <= cfg_wdata[18:16];
+            tx_rx_enable_q  <= cfg_rx_enable;
             tx_last_idx_q   <= ctrl_len - 1'b1;
             tx_words_need_q <= ctrl_len[LW-1:2] + {8'd0, |ctrl_len[1:0]};
             tx_words_q      <= 9'd0;
@@ -262,13 +278,22 @@ module icn_host (
     end
   end
 
+  // Port down. A frame that meets the port down anywhere from its first byte to its last is
+  // dropped whole, so the rest of it is dropped even after the port comes back up.
+  wire        port_down = !cfg_tx_enable;
+  reg         rx_mid_q;
+  reg         rx_drop_q;
+  wire        rx_take = tx_valid && tx_ready;
+  wire        rx_cut = port_down && !rx_drop_q && (rx_mid_q || (rx_take && tx_first));
+  wire        rx_cut_ready = port_down && rx_ready_q && !pop;
+  wire        rx_keep = rx_take && !rx_drop_q && !rx_cut;
+
   // Extraction buffer
   reg  [63:0] rx_pack_q;
-  wire        rx_take = tx_valid && tx_ready;
   wire [11:0] rx_byte_idx = tx_first ? 12'd0 : rx_count_q;
   wire        rx_room = (rx_byte_idx <= RX_BYTES_MAX);
   reg  [63:0] rx_pack_next;
-  wire        rx_ram_wr = rx_take && rx_room && ((rx_byte_idx[2:0] == 3'd7) || tx_last);
+  wire        rx_ram_wr = rx_keep && rx_room && ((rx_byte_idx[2:0] == 3'd7) || tx_last);
   wire [63:0] rx_ram_rd_data;
 
   always @(*) begin
@@ -299,10 +324,18 @@ module icn_host (
       rx_inport_q  <= 4'd0;
       rx_rd_word_q <= 9'd0;
       rx_pack_q    <= 64'd0;
+      rx_mid_q     <= 1'b0;
+      rx_drop_q    <= 1'b0;
       irq_rx_q     <= 1'b0;
+      ev_down      <= 1'b0;
     end else begin
       irq_rx_q <= 1'b0;
-      if (rx_take) begin
+      ev_down  <= rx_cut || rx_cut_ready;
+      if (rx_take) rx_mid_q <= !tx_last;
+      if (rx_take && tx_last) rx_drop_q <= 1'b0;
+      else if (rx_cut) rx_drop_q <= 1'b1;
+
+      if (rx_keep) begin
         if (rx_room) begin
           rx_pack_q  <= rx_pack_next;
           rx_count_q <= rx_byte_idx + 12'd1;
@@ -315,7 +348,7 @@ module icn_host (
         end
       end
       if (rd_rx_data && rx_rd_live) rx_rd_word_q <= rx_rd_word_q + 9'd1;
-      if (pop) begin
+      if (pop || rx_cut_ready) begin
         rx_ready_q <= 1'b0;
         rx_count_q <= 12'd0;
       end
@@ -360,22 +393,23 @@ module icn_host (
     end
   end
 
-  assign cfg_ack      = resp_ack_q;
-  assign cfg_err      = resp_err_q;
-  assign cfg_rdata    = resp_rdata_q;
+  assign cfg_ack       = resp_ack_q;
+  assign cfg_err       = resp_err_q;
+  assign cfg_rdata     = resp_rdata_q;
 
-  assign rx_valid     = out_valid_q;
-  assign rx_data      = out_data_q;
-  assign rx_first     = out_first_q;
-  assign rx_end       = out_end_q;
-  assign rx_status    = ICN_RSN_OK;
-  assign rx_dir_mask  = tx_mask_q;
-  assign rx_dir_class = tx_class_q;
-  assign rx_ts_req    = tx_ts_req_q;
-  assign sts_rx_ready = rx_ready_q;
-  assign irq_host_tx  = out_end_q;
-  assign irq_host_rx  = irq_rx_q;
-  assign tx_ready     = init_done && !rx_ready_q;
+  assign rx_valid      = out_valid_q;
+  assign rx_data       = out_data_q;
+  assign rx_first      = out_first_q;
+  assign rx_end        = out_end_q;
+  assign rx_status     = tx_rx_enable_q ? ICN_RSN_OK : ICN_RSN_RX_DISABLED;
+  assign rx_dir_mask   = tx_mask_q;
+  assign rx_dir_class  = tx_class_q;
+  assign rx_ts_req     = tx_ts_req_q;
+  assign sts_rx_ready  = rx_ready_q;
+  assign sts_port_down = port_down;
+  assign irq_host_tx   = out_end_q;
+  assign irq_host_rx   = irq_rx_q;
+  assign tx_ready      = init_done && !rx_ready_q;
 
   // Frames to the host are never edited, so tx_fcs_gen stays low (checked by an assertion).
   /* verilator lint_off UNUSEDSIGNAL */

@@ -423,6 +423,7 @@ module icn_switch #(
   wire [         NL*11-1:0] port_ptx_head;
   wire                      host_ts_req;
   wire                      host_rx_ready;
+  wire                      host_down;
 
   // Spur ports
   genvar p;
@@ -747,35 +748,39 @@ module icn_switch #(
 
   // Host port
   icn_host u_host (
-      .clk         (clk_core),
-      .rst_n       (core_rst_n),
-      .init_done   (core_init_done),
-      .rx_valid    (port_rx_valid[ICN_HOST_PORT]),
-      .rx_data     (port_rx_data[8*ICN_HOST_PORT+:8]),
-      .rx_first    (port_rx_first[ICN_HOST_PORT]),
-      .rx_end      (port_rx_end[ICN_HOST_PORT]),
-      .rx_status   (port_rx_status[5*ICN_HOST_PORT+:5]),
-      .rx_dir_mask (host_rx_dir_mask),
-      .rx_dir_class(host_rx_dir_class),
-      .rx_ts_req   (host_ts_req),
-      .rx_slot_free(host_slot_free),
-      .tx_valid    (port_tx_valid[ICN_HOST_PORT]),
-      .tx_ready    (port_tx_ready[ICN_HOST_PORT]),
-      .tx_data     (port_tx_data[8*ICN_HOST_PORT+:8]),
-      .tx_first    (port_tx_first[ICN_HOST_PORT]),
-      .tx_last     (port_tx_last[ICN_HOST_PORT]),
-      .tx_fcs_gen  (port_tx_fcs_gen[ICN_HOST_PORT]),
-      .tx_inport   (port_tx_inport[4*ICN_HOST_PORT+:4]),
-      .cfg_req     (cfg_req[6]),
-      .cfg_we      (cfg_we),
-      .cfg_addr    (cfg_addr),
-      .cfg_wdata   (cfg_wdata),
-      .cfg_ack     (cfg_ack[6]),
-      .cfg_rdata   (cfg_rdata[6*32+:32]),
-      .cfg_err     (cfg_err[6]),
-      .irq_host_rx (irq_host_rx),
-      .irq_host_tx (irq_host_tx),
-      .sts_rx_ready(host_rx_ready)
+      .clk          (clk_core),
+      .rst_n        (core_rst_n),
+      .init_done    (core_init_done),
+      .rx_valid     (port_rx_valid[ICN_HOST_PORT]),
+      .rx_data      (port_rx_data[8*ICN_HOST_PORT+:8]),
+      .rx_first     (port_rx_first[ICN_HOST_PORT]),
+      .rx_end       (port_rx_end[ICN_HOST_PORT]),
+      .rx_status    (port_rx_status[5*ICN_HOST_PORT+:5]),
+      .rx_dir_mask  (host_rx_dir_mask),
+      .rx_dir_class (host_rx_dir_class),
+      .rx_ts_req    (host_ts_req),
+      .rx_slot_free (host_slot_free),
+      .tx_valid     (port_tx_valid[ICN_HOST_PORT]),
+      .tx_ready     (port_tx_ready[ICN_HOST_PORT]),
+      .tx_data      (port_tx_data[8*ICN_HOST_PORT+:8]),
+      .tx_first     (port_tx_first[ICN_HOST_PORT]),
+      .tx_last      (port_tx_last[ICN_HOST_PORT]),
+      .tx_fcs_gen   (port_tx_fcs_gen[ICN_HOST_PORT]),
+      .tx_inport    (port_tx_inport[4*ICN_HOST_PORT+:4]),
+      .cfg_req      (cfg_req[6]),
+      .cfg_we       (cfg_we),
+      .cfg_addr     (cfg_addr),
+      .cfg_wdata    (cfg_wdata),
+      .cfg_ack      (cfg_ack[6]),
+      .cfg_rdata    (cfg_rdata[6*32+:32]),
+      .cfg_err      (cfg_err[6]),
+      .irq_host_rx  (irq_host_rx),
+      .irq_host_tx  (irq_host_tx),
+      .cfg_rx_enable(cfg_rx_enable[ICN_HOST_PORT]),
+      .cfg_tx_enable(cfg_tx_enable[ICN_HOST_PORT]),
+      .sts_rx_ready (host_rx_ready),
+      .sts_port_down(port_down[ICN_HOST_PORT]),
+      .ev_down      (host_down)
   );
 
   // The host port has no merge sublayer, so its preemptable path is closed
@@ -783,7 +788,6 @@ module icn_switch #(
   assign port_tx_cut[ICN_HOST_PORT]       = 1'b0;
   assign port_rx_in_reset[ICN_HOST_PORT]  = 1'b0;
   assign port_tx_in_reset[ICN_HOST_PORT]  = 1'b0;
-  assign port_down[ICN_HOST_PORT]         = 1'b0;
   assign port_tx_open[ICN_HOST_PORT]      = 1'b1;
   assign port_ptx_open[ICN_HOST_PORT]     = 1'b0;
   assign port_tx_pre[ICN_HOST_PORT]       = 1'b0;
@@ -1454,6 +1458,7 @@ module icn_switch #(
       .free_tail  (free_tail),
       .free_cells (free_cells),
       .port_down  (port_down),
+      .host_down  (host_down),
       .mib_valid  (mib_ev_valid[MIB_SRC_FE]),
       .mib_ready  (mib_ev_ready[MIB_SRC_FE]),
       .mib_port   (mib_ev_port[4*MIB_SRC_FE+:4]),

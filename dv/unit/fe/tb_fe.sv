@@ -56,6 +56,7 @@ module tb_fe;
   wire [     10:0] free_tail;
   wire [      3:0] free_cells;
   reg  [     14:0] port_down = '0;
+  reg              host_down = 1'b0;
   wire             mib_valid;
   reg              mib_ready;
   wire [      3:0] mib_port;
@@ -189,6 +190,7 @@ module tb_fe;
       .free_tail  (free_tail),
       .free_cells (free_cells),
       .port_down  (port_down),
+      .host_down  (host_down),
       .mib_valid  (mib_valid),
       .mib_ready  (mib_ready),
       .mib_port   (mib_port),
@@ -471,8 +473,13 @@ module tb_fe;
       end
       while (groups.size() > 0 && groups[0].items.size() == 0 && !groups[0].open)
       void'(groups.pop_front());
-      // events of one frame may come in any order, frames in order
-      if (mib_valid && mib_ready) begin
+      // events of one frame may come in any order, frames in order. A host port drop goes
+      // between frames, and it is told apart because port 14 is never down here.
+      if (mib_valid && mib_ready && mib_port == 4'd14 && mib_counter == 6'd52 &&
+          host_drops_counted < host_drops_sent) begin
+        check(mib_octets == 16'd0, "host port drop with octets");
+        host_drops_counted++;
+      end else if (mib_valid && mib_ready) begin
         automatic int hit = -1;
         if (groups.size() > 0)
           foreach (groups[0].items[k])
@@ -494,6 +501,16 @@ module tb_fe;
         end
       end
     end
+  end
+
+  // Host port drops, one pulse at a time and at most one every other cycle, as the host port
+  // raises them
+  int host_pct = 0;
+  int host_drops_sent = 0;
+  int host_drops_counted = 0;
+  always @(posedge clk) begin
+    host_down <= rst_n && !host_down && ($urandom_range(0, 999) < host_pct);
+    if (host_down) host_drops_sent++;
   end
 
   // Stimulus
@@ -540,7 +557,8 @@ module tb_fe;
 
   task automatic wait_idle();
     int guard = 0;
-    while (frames_done < frames_sent || groups.size() > 0 || exp_learn_q.size() > 0) begin
+    while (frames_done < frames_sent || groups.size() > 0 || exp_learn_q.size() > 0 ||
+           host_drops_counted < host_drops_sent) begin
       @(posedge clk);
       if (++guard > 100000) begin
         $display("TEST FAILED: stuck with %0d of %0d frames done, %0d count groups left",
@@ -562,7 +580,10 @@ module tb_fe;
       ready_pct   = (phase % 2) ? 40 : 100;
       accept_mode = (phase < 2) ? 0 : (phase < 4) ? 2 : 1;
       port_down   = (phase >= 2) ? 15'($urandom()) & 15'h0F0F : 15'd0;
+      host_pct    = (phase >= 3) ? 20 : 0;
       for (int i = 0; i < 250; i++) send($urandom_range(0, NC - 1));
+      repeat (1500) @(posedge clk);
+      host_pct = 0;
       wait_idle();
       $display("phase %0d: %0d frames, %0d counts, %0d learns, %0d frees, %0d enqueues", phase,
                frames_sent, counted, learns, frees, enqueues);
@@ -581,6 +602,9 @@ module tb_fe;
     qci_write(12'h200, 32'h1);
     qci_write(12'h100, 32'h0);
     $display("Qci phase: %0d frames dropped at the gate", qci_drops);
+    $display("%0d host port drops counted", host_drops_counted);
+    check(host_drops_counted > 20 && host_drops_counted == host_drops_sent,
+          "host port drops not counted one for one");
     check(qci_drops > 50, "too few frames dropped by stream filtering");
 
     // Throughput of good frames with light counting

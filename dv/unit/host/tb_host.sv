@@ -11,6 +11,8 @@ module tb_host;
   localparam [11:0] RX_STATUS = 12'h010;
   localparam [11:0] RX_DATA = 12'h014;
   localparam [11:0] RX_POP = 12'h018;
+  localparam [4:0] RSN_OK = 5'd0;
+  localparam [4:0] RSN_RX_DISABLED = 5'd21;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -44,36 +46,46 @@ module tb_host;
   logic cfg_err;
   logic irq_host_rx;
   logic irq_host_tx;
+  logic cfg_rx_enable = 1'b1;
+  logic cfg_tx_enable = 1'b1;
+  wire sts_rx_ready;
+  wire sts_port_down;
+  wire ev_down;
   wire slot_free;
 
   icn_host u_dut (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .init_done   (init_done),
-      .rx_valid    (rx_valid),
-      .rx_data     (rx_data),
-      .rx_first    (rx_first),
-      .rx_end      (rx_end),
-      .rx_status   (rx_status),
-      .rx_dir_mask (rx_dir_mask),
-      .rx_dir_class(rx_dir_class),
-      .rx_slot_free(slot_free),
-      .tx_valid    (tx_valid),
-      .tx_ready    (tx_ready),
-      .tx_data     (tx_data),
-      .tx_first    (tx_first),
-      .tx_last     (tx_last),
-      .tx_fcs_gen  (tx_fcs_gen),
-      .tx_inport   (tx_inport),
-      .cfg_req     (cfg_req),
-      .cfg_we      (cfg_we),
-      .cfg_addr    (cfg_addr),
-      .cfg_wdata   (cfg_wdata),
-      .cfg_ack     (cfg_ack),
-      .cfg_rdata   (cfg_rdata),
-      .cfg_err     (cfg_err),
-      .irq_host_rx (irq_host_rx),
-      .irq_host_tx (irq_host_tx)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done),
+      .rx_valid     (rx_valid),
+      .rx_data      (rx_data),
+      .rx_first     (rx_first),
+      .rx_end       (rx_end),
+      .rx_status    (rx_status),
+      .rx_dir_mask  (rx_dir_mask),
+      .rx_dir_class (rx_dir_class),
+      .rx_slot_free (slot_free),
+      .tx_valid     (tx_valid),
+      .tx_ready     (tx_ready),
+      .tx_data      (tx_data),
+      .tx_first     (tx_first),
+      .tx_last      (tx_last),
+      .tx_fcs_gen   (tx_fcs_gen),
+      .tx_inport    (tx_inport),
+      .cfg_req      (cfg_req),
+      .cfg_we       (cfg_we),
+      .cfg_addr     (cfg_addr),
+      .cfg_wdata    (cfg_wdata),
+      .cfg_ack      (cfg_ack),
+      .cfg_rdata    (cfg_rdata),
+      .cfg_err      (cfg_err),
+      .irq_host_rx  (irq_host_rx),
+      .irq_host_tx  (irq_host_tx),
+      .cfg_rx_enable(cfg_rx_enable),
+      .cfg_tx_enable(cfg_tx_enable),
+      .sts_rx_ready (sts_rx_ready),
+      .sts_port_down(sts_port_down),
+      .ev_down      (ev_down)
   );
 
   // Host writer. Buffer and link writes are granted at once and cells come from a counter; the
@@ -161,12 +173,14 @@ module tb_host;
     end
   end
 
-  // end events, in injection order, each with the frame's length including its FCS
+  // end events, in injection order, each with the frame's length including its FCS and its
+  // status
   int ev_lens[$];
+  int ev_statuses[$];
   always @(posedge clk) begin
     if (rst_n && wr_ev_valid && fe_ready) begin
       ev_lens.push_back(wr_ev_len);
-      if (wr_ev_status !== 5'd0) fail($sformatf("end event with status %0d", wr_ev_status));
+      ev_statuses.push_back(wr_ev_status);
     end
   end
 
@@ -201,6 +215,7 @@ module tb_host;
     byte unsigned bytes[$];
     logic [14:0]  mask;
     logic [2:0]   tclass;
+    logic [4:0]   status;
   } inj_t;
 
   inj_t injected[$];
@@ -209,6 +224,7 @@ module tb_host;
   int last_byte_cycle = -10;
   int host_tx_irqs = 0;
   int host_rx_irqs = 0;
+  int down_events = 0;
   int first_valid_cycle = -1;
 
   always @(negedge clk) begin
@@ -230,8 +246,8 @@ module tb_host;
       if (rx_end) begin
         if (rx_valid) fail("rx_end with a byte");
         if (!in_frame) fail("rx_end outside a frame");
-        if (rx_status !== 5'd0) fail($sformatf("rx_status %0d on an injected frame", rx_status));
-        in_frame = 0;
+        cur.status = rx_status;
+        in_frame   = 0;
         injected.push_back(cur);
       end
       if (irq_host_tx) begin
@@ -239,6 +255,7 @@ module tb_host;
         if (in_frame) fail("HOST_TX interrupt before the frame was handed over");
       end
       if (irq_host_rx) host_rx_irqs++;
+      if (ev_down) down_events++;
     end
   end
 
@@ -318,7 +335,7 @@ module tb_host;
   endtask
 
   task automatic check_injected(byte unsigned frame[$], logic [14:0] mask, logic [2:0] tclass,
-                                string what);
+                                string what, input logic [4:0] end_status = RSN_OK);
     inj_t got;
     byte unsigned exp[$];
     logic [31:0] status;
@@ -330,6 +347,8 @@ module tb_host;
     if (got.mask !== mask || got.tclass !== tclass)
       fail($sformatf(
            "%s: direction %h/%0d, expected %h/%0d", what, got.mask, got.tclass, mask, tclass));
+    if (got.status !== end_status)
+      fail($sformatf("%s: rx_status %0d at the end, expected %0d", what, got.status, end_status));
     if (got.bytes.size() != exp.size())
       fail($sformatf("%s: %0d bytes, expected %0d", what, got.bytes.size(), exp.size()));
     else
@@ -536,6 +555,57 @@ module tb_host;
           fail($sformatf(
                "end event %0d has %0d bytes, expected %0d", k, ev_lens[events_before+k], 64 + 17 * k
                ));
+      foreach (ev_statuses[k])
+      if (ev_statuses[k] != RSN_OK)
+        fail($sformatf("end event %0d has status %0d", k, ev_statuses[k]));
+    end
+
+    // Receive enable of port 14: a frame takes the enable of its HOST_TX_CTRL write. One started
+    // while receive is disabled is still streamed whole and ends with RX_DISABLED, whatever the
+    // enable is by its last data word.
+    begin
+      byte unsigned frames[4][$];
+      bit enable_at_ctrl[4] = '{0, 0, 0, 1};
+      int events_before;
+      int irqs_before;
+      events_before = ev_lens.size();
+      irqs_before   = host_tx_irqs;
+      for (int k = 0; k < 4; k++) begin
+        random_frame(frames[k], 60 + 31 * k);
+        cfg_rx_enable = enable_at_ctrl[k];
+        fork
+          write_frame(frames[k], 15'h1000, 3'd1);
+          begin
+            // turn the enable over while the data words are written
+            if (k >= 2) begin
+              repeat (40) @(negedge clk);
+              cfg_rx_enable = !enable_at_ctrl[k];
+            end
+          end
+        join
+        check_injected(frames[k], 15'h1000, 3'd1, $sformatf(
+                       "injection %0d with receive enable %0d", k, enable_at_ctrl[k]),
+                       enable_at_ctrl[k] ? RSN_OK : RSN_RX_DISABLED);
+      end
+      cfg_rx_enable = 1'b1;
+      repeat (200) @(negedge clk);
+      if (ev_lens.size() != events_before + 4)
+        fail($sformatf("%0d end events for 4 frames", ev_lens.size() - events_before));
+      else
+        for (int k = 0; k < 4; k++) begin
+          automatic logic [4:0] want = enable_at_ctrl[k] ? RSN_OK : RSN_RX_DISABLED;
+          if (ev_statuses[events_before+k] != want || ev_lens[events_before+k] != 64 + 31 * k)
+            fail($sformatf(
+                 "end event %0d: status %0d, %0d bytes, expected %0d, %0d bytes",
+                 k,
+                 ev_statuses[events_before+k],
+                 ev_lens[events_before+k],
+                 want,
+                 64 + 31 * k
+                 ));
+        end
+      if (host_tx_irqs != irqs_before + 4)
+        fail($sformatf("%0d HOST_TX interrupts for 4 frames", host_tx_irqs - irqs_before));
     end
 
     // Extraction: a frame waits in its queue while the buffer is full
@@ -606,6 +676,73 @@ module tb_host;
     end
     repeat (5) @(negedge clk);
     if (host_rx_irqs != 35) fail($sformatf("%0d HOST_RX interrupts for 35 frames", host_rx_irqs));
+    if (down_events != 0) fail($sformatf("%0d frames abandoned with the port up", down_events));
+
+    // Transmit disable takes the port down. The ready frame is abandoned, every frame the reader
+    // offers is taken and dropped, and each frame counts once.
+    begin
+      ext_t e;
+      ext_t dropped[3];
+      logic [31:0] status;
+      int taken_before;
+      gap_pct = 30;
+      make_ext(e, 200, 4'd12);
+      ext_queue.push_back(e);
+      read_extracted(e, 3, "frame ready before the port goes down");
+      cfg_tx_enable = 1'b0;
+      repeat (3) @(negedge clk);
+      if (!sts_port_down) fail("sts_port_down low with transmit disabled");
+      if (sts_rx_ready) fail("frame still ready with the port down");
+      if (down_events != 1)
+        fail($sformatf("%0d abandon events for the ready frame, expected 1", down_events));
+      rd(RX_STATUS, status);
+      if (status !== 32'h0) fail($sformatf("HOST_RX_STATUS %h after the port went down", status));
+      rd(RX_DATA, data);
+      if (data !== 32'h0) fail($sformatf("HOST_RX_DATA %h after the port went down", data));
+      wr(RX_POP, 32'h0, 0, "HOST_RX_POP with the port down");
+
+      // frames offered while down leave the reader whole and never become ready
+      taken_before = ext_taken_frames;
+      for (int k = 0; k < 3; k++) begin
+        make_ext(dropped[k], 64 + 700 * k, 4'(k));
+        ext_queue.push_back(dropped[k]);
+      end
+      while (ext_queue.size() != 0) @(negedge clk);
+      repeat (5) @(negedge clk);
+      if (ext_taken_frames != taken_before + 3) fail("frames offered while down were not taken");
+      if (down_events != 4)
+        fail($sformatf("%0d abandon events after 3 frames taken while down, expected 4", down_events
+             ));
+      if (host_rx_irqs != 36) fail("HOST_RX interrupt for a frame taken while down");
+      rd(RX_STATUS, status);
+      if (status !== 32'h0) fail($sformatf("HOST_RX_STATUS %h with the port down", status));
+
+      // a frame cut in the middle is dropped to its end even after the port comes back up
+      cfg_tx_enable = 1'b1;
+      gap_pct = 80;
+      make_ext(e, 1522, 4'd13);
+      ext_queue.push_back(e);
+      while (ext_pos < 300) @(negedge clk);
+      cfg_tx_enable = 1'b0;
+      repeat (4) @(negedge clk);
+      cfg_tx_enable = 1'b1;
+      while (ext_queue.size() != 0) @(negedge clk);
+      repeat (5) @(negedge clk);
+      if (down_events != 5)
+        fail($sformatf("%0d abandon events after a cut frame, expected 5", down_events));
+      if (sts_rx_ready) fail("rest of a cut frame made ready");
+
+      // the port is up again, so the next frame is extracted whole
+      gap_pct = 30;
+      make_ext(e, 333, 4'd5);
+      ext_queue.push_back(e);
+      read_extracted(e, (e.bytes.size() + 3) / 4 + 1, "frame after the port came back up");
+      wr(RX_POP, 32'h0, 0, "HOST_RX_POP");
+      repeat (5) @(negedge clk);
+      if (host_rx_irqs != 37) fail($sformatf("%0d HOST_RX interrupts for 37 frames", host_rx_irqs));
+      if (down_events != 5) fail("abandon event with the port up");
+      if (sts_port_down) fail("sts_port_down high with transmit enabled");
+    end
 
     if (errors == 0) begin
       $display("TEST PASSED: host");
