@@ -125,6 +125,22 @@ module gmii_phy #(
     end
   endtask
 
+  // Preamble and delimiter bytes, with the item's faults placed by symbol number
+  int       header_symbol;
+  bit       header_er;
+  line_item no_faults = new();
+
+  task automatic header_byte(logic [7:0] value, line_item item);
+    if (header_symbol == item.pre_stop_at) begin
+      ag.rx_hold = 1;
+      #(item.stop_ns);
+      ag.rx_hold = 0;
+    end
+    put_byte(value, header_symbol == item.pre_er_at);
+    if (header_symbol == item.pre_er_at) header_er = 1;
+    header_symbol++;
+  endtask
+
   realtime t_last_sample;
 
   // The SFD is sampled on the rising edge after the falling edge that drove it
@@ -165,11 +181,14 @@ module gmii_phy #(
     core_down_seen = core_down;
 
     for (int i = 0; i < item.garbage; i++) put_byte(8'h00, 0);
-    for (int i = 0; i < item.preamble; i++) put_byte(8'h55, 0);
+    header_symbol = 0;
+    header_er = 0;
+    for (int i = 0; i < item.preamble; i++) header_byte(8'h55, item);
     if (!item.no_sfd) begin
-      put_byte(8'hD5, 0);
+      header_byte(8'hD5, item);
       sfd_pending = 1;
     end
+    if (header_er) flags |= tb_model::LF_RX_ER;
     item.t_start = start_time;
 
     for (int i = 0; i < count; i++) begin

@@ -119,6 +119,27 @@ module mii_phy #(
     put_nibble(value[7:4], 0);
   endtask
 
+  // Preamble and delimiter nibbles, with the item's faults placed by symbol number
+  int       header_symbol;
+  bit       header_er;
+  line_item no_faults = new();
+
+  task automatic header_nibble(logic [3:0] value, line_item item);
+    if (header_symbol == item.pre_stop_at) begin
+      ag.rx_hold = 1;
+      #(item.stop_ns);
+      ag.rx_hold = 0;
+    end
+    put_nibble(value, header_symbol == item.pre_er_at);
+    if (header_symbol == item.pre_er_at) header_er = 1;
+    header_symbol++;
+  endtask
+
+  task automatic header_byte(logic [7:0] value, line_item item);
+    header_nibble(value[3:0], item);
+    header_nibble(value[7:4], item);
+  endtask
+
   realtime t_last_sample;
 
   // The SFD's last nibble is sampled on the rising edge after the falling edge that drove it
@@ -162,15 +183,14 @@ module mii_phy #(
       put_nibble(4'h0, 0);
       put_nibble(4'hF, 0);
     end
-    for (int i = 0; i < item.preamble; i++) begin
-      put_nibble(4'h5, 0);
-      put_nibble(4'h5, 0);
-    end
+    header_symbol = 0;
+    header_er = 0;
+    for (int i = 0; i < item.preamble; i++) header_byte(8'h55, item);
     if (!item.no_sfd) begin
-      put_nibble(4'h5, 0);
-      put_nibble(4'hD, 0);
+      header_byte(8'hD5, item);
       sfd_pending = 1;
     end
+    if (header_er) flags |= tb_model::LF_RX_ER;
     item.t_start = start_time;
 
     for (int i = 0; i < count; i++) begin

@@ -92,9 +92,12 @@
       core_down_seen = core_down;
       pk = new();
       pk.lost = !rx_rst_n;
-      repeat (frag == 0 ? 7 : 6) put_byte(8'h55, 0);
+      header_symbol = 0;
+      header_er = 0;
+      repeat (frag == 0 ? 7 : 6) header_byte(8'h55, frag == 0 ? item : no_faults);
       pk.t_start = start_time;
-      foreach (head[i]) put_byte(head[i], 0);
+      foreach (head[i]) header_byte(head[i], frag == 0 ? item : no_faults);
+      pk.rx_er = header_er;
       if (frag == 0) item.t_start = pk.t_start;
 
       while (offset < n) begin

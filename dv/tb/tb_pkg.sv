@@ -155,6 +155,10 @@ package tb_pkg;
     bit      no_sfd = 0;      // burst without SFD
     int      ipg = 12;        // idle byte times after the burst
     int      rx_er_at = -1;   // byte index where rx_er is raised with rx_dv
+    // Faults before the frame's first byte, in symbols (nibbles on MII, bytes on GMII) counted
+    // from the first preamble symbol of the burst, or of the first mPacket of a preemptable item
+    int      pre_er_at = -1;  // symbol where rx_er is raised with rx_dv
+    int      pre_stop_at = -1;// receive clock stops for stop_ns before this symbol, then runs on
     bit      odd_nibble = 0;  // one more nibble after the last byte (MII)
     int      cut_at = -1;     // rx_dv falls after this many bytes
     int      stop_clk_at = -1;// receive clock stops before this byte
