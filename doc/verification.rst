@@ -409,8 +409,8 @@ Each PHY model also plays the link partner's MAC merge sublayer. It answers the 
 verifies, verifies the switch, and sends preemptable frames as SMD-S and SMD-C mPackets, cut at
 chosen legal points or preempted by its own express frames. Faults are planted per fragment: a
 lost fragment, a wrong fragment or frame count, a bad mCRC, a raw mPacket with any delimiter,
-``rx_er``, a stopped clock or a cut burst. On its receive side it reassembles the switch's
-mPackets and checks each delimiter, count, mCRC, FCS, preamble length and gap, the minimum
+``rx_er`` (also on the preamble and SMD of a start fragment), a stopped clock or a cut burst. On
+its receive side it reassembles the switch's mPackets and checks each delimiter, count, mCRC, FCS, preamble length and gap, the minimum
 fragment and remainder, and that no verify or respond falls inside a preemptable frame. It also
 replays the receive rules of the specification on its own mPackets, and its counts of
 ``MM_ASS_ERROR``, ``MM_SMD_ERROR``, ``MM_ASS_OK``, ``MM_FRAG_RX`` and ``MM_FRAG_TX`` must match
@@ -490,6 +490,23 @@ Test                         What it checks
 ``top-errors_rx``            bad FCS, runts, ``rx_er``, oversize on a trunk
 ``top-jabber``               jabber cut-off, frames while cut off, the counted re-enable
 ``top-rx_timeout``           a receive clock stopped in mid-frame
+``top-rx_reason_long``       the reason of a burst past 1,522 bytes taken from the whole burst. On trunk 12, 1,600-byte
+                             frames with ``rx_er`` on byte 100, 1,521, 1,522, 1,523, 1,530 or 1,599, counted from 0 at
+                             the DA (``RX_ERROR``), a receive reset asserted at byte 1,560 and released after the burst
+                             (``RX_RESET``), one four clocks after ``rx_dv`` falls (``OVERSIZE``), and a preemptable
+                             frame in a 1,000-byte SMD-S fragment and a 600-byte continuation with ``rx_er`` on byte
+                             1,560 (``RX_ERROR`` and ``MM_ASS_ERROR``). On spurs 1 and 2 at the same time, a jabber
+                             cut-off at byte 1,552 (``JABBER``) and a receive clock stopped at byte 1,540
+                             (``RX_TIMEOUT``). Every drop counter, ``RX_FRAMES``, ``RX_CUTOFF`` and ``MM_ASS_ERROR`` of
+                             the port are read before and after each case, and only the expected ones may move
+``top-rx_reason_preamble``   faults before the SFD, counted like the same faults in the frame, with the counters read as in
+                             ``top-rx_reason_long``. Trapped frames with ``rx_er`` on the first preamble symbol, a middle one
+                             and the SFD (either nibble on a spur), on trunk 12 and spur 1, and the same with an SMD-S in
+                             place of the SFD on trunk 12 and spur 0 with the merge sublayer enabled (``RX_ERROR``, and
+                             ``MM_ASS_ERROR`` for the SMD-S). Spur 2 with 60 preamble bytes against a ``JABBER_LIMIT`` of
+                             40 (``JABBER`` and ``RX_CUTOFF``), and spur 3 with its receive clock stopped for 12 us after
+                             3 and after 10 preamble nibbles, then the rest of the burst, which must be ignored
+                             (``RX_TIMEOUT``). Each port receives a good frame afterwards
 ``top-tx_watchdog``          a transmit clock stopped in mid-frame; the rest of the old frame never leaves
 ``top-tx_max_bytes``         the byte limit of one transmission, preamble and SFD included
 ``top-reset_lines``          spur and trunk receive and transmit resets, each alone in mid-traffic, with a frame on the
@@ -1798,6 +1815,18 @@ where the model expected 2. A first version of ``top-fit_verify`` held two spurs
 frame while the verify or respond fell due, and it passed on that design, because the control
 mPacket went first and the class 7 frame took the next window. The present version sweeps the
 fall across the frame's way from its reader on trunk 12, and it was not run on that design.
+
+``top-rx_reason_long`` and ``top-rx_reason_preamble`` fail on the present design and are listed
+known issues. On seed 1 ``top-rx_reason_long`` counted ``RX_ERROR`` for ``rx_er`` on bytes 100,
+1,521 and 1,522 of a 1,600-byte trunk frame, but ``OVERSIZE`` for bytes 1,523, 1,530 and 1,599,
+for the receive reset from byte 1,560 on, for the preemptable frame (without ``MM_ASS_ERROR``),
+and for both spur frames, the jabber cut-off still counting ``RX_CUTOFF``. ``top-rx_reason_preamble``
+counted nothing for any ``rx_er`` before the first data byte, with either delimiter and on either
+kind of port, and nothing for either receive timeout in the preamble, and it received none of
+those frames. Its jabber cut-off in the preamble counted ``RX_CUTOFF`` and set the cut-off status,
+but no ``JABBER`` drop. The good frames of both tests were delivered, and the reference model
+predicted every counter as the tests do. The two tests take 101 to 109 s (1.35 ms simulated) and
+41 s (0.55 ms) of CPU time on the small build.
 
 The reset handshake of the clock-crossing FIFO, the shared round-robin pick of the buffer manager
 and the reassembly unit's event queues were changed before the last CI rehearsal, so every test

@@ -58,6 +58,7 @@ package tb_env_pkg;
     `include "tests_frer.svh"
     `include "tests_qci.svh"
     `include "tests_flood.svh"
+    `include "tests_reasons.svh"
 
     task run();
       fork
@@ -114,6 +115,8 @@ package tb_env_pkg;
         "qci_2":            test_qci(2);
         "qci_3":            test_qci(3);
         "mpacket_flood":    test_mpacket_flood();
+        "rx_reason_long":   test_rx_reason_long();
+        "rx_reason_preamble": test_rx_reason_preamble();
         default: begin
           fail($sformatf("unknown test %s", test_name));
           verdict();
