@@ -307,6 +307,7 @@ typedef struct {
     int final_valid;
     ps_t final_end, final_data_start;
     int final_off, final_bytes, final_total;
+    int final_cls;
     int burst[64];
     int nburst;
 } mm_tx;
@@ -523,6 +524,7 @@ static struct {
     ps_t htx_start;
     unsigned char htx_buf[2048];
     ps_t htx_busy_until;
+    ps_t hrx_ready_t;
 
     /* Frames and copies */
     frame_t *frames;
@@ -1850,6 +1852,7 @@ int icn_model_init(int num_spur, int num_trunk)
     m.fdb_status_mask = 7;
     m.fdb_busy_until = PS_NEVER;
     m.htx_busy_until = PS_NEVER;
+    m.hrx_ready_t = PS_NEVER;
     m.last_error[0] = 0;
     return 0;
 }
@@ -3380,6 +3383,7 @@ static int rx_frame(int port, const unsigned char *data, int len, int line_flags
 static int abandon_copy(int port, const unsigned char *data, int len, ps_t t_start, int timed);
 static int mm_check_owed(int p, ps_t ts, int new_frame);
 static int mm_check_express(int p, const copy_t *c, const frame_t *f, int cls, ps_t ts);
+static int mm_check_open_order(int p, const copy_t *c, int cls, ps_t ts);
 static int variant_match(const copy_t *c, const unsigned char *data, int len, int prefix);
 static void tx_record(int port, ps_t t_start, ps_t t_end, int len, int cls, int copy, int path);
 
@@ -6109,6 +6113,16 @@ static void host_inject(ps_t t)
     cnt_add(HOST, MIB_RX_FRAMES, enable == 1, 1);
     cnt_add(HOST, SLOT_RX_OCTETS, enable == 1 ? f->len : 0, f->len);
 
+    if (!mask) {
+        outcome o;
+        memset(&o, 0, sizeof(o));
+        o.reason = RSN_NO_DEST;
+        outcome_add(f, &o);
+        cnt_add(HOST, DROP_BASE + RSN_NO_DEST, enable == 1 && !f->maybe_nobuf, 1);
+        note("host frame %d: NO_DEST", f->id);
+        return;
+    }
+
     for (e = 0; e < NPORT; e++) {
         int down, ci;
         copy_t *c;
@@ -6456,6 +6470,10 @@ int icn_model_reg_read(int addr, int data, int pslverr, long long t_ps)
                 mask = ~0u;
             }
         }
+        break;
+    case 6:
+        if (off == 0x010 && (v & 1))
+            m.hrx_ready_t = t_ps;
         break;
     case 8:
         want = sched_read(off >> 8, off & 0xff, t_ps, v, &mask);
@@ -7054,6 +7072,23 @@ static ps_t line_ready(int port, const frame_t *f, int cls, int path, ps_t t_sta
         t_ok = line_free;
     }
 
+    /*
+     * A frame of the class of a preemptable frame on the wire, or open between its fragments,
+     * waits for that frame's last fragment, which may take longer than the blocking bound
+     */
+    if (path == PATH_EXPRESS && port < HOST)
+        for (i = m.nwire[port] - 1; i >= 0; i--) {
+            const burst_t *b = &m.wire[port][i];
+            if (b->t_start >= t_start)
+                continue;
+            if (b->t_end + 12 * bt <= t_ok)
+                break;
+            if (b->kind == BURST_PFINAL && b->cls == cls) {
+                t_ok = b->t_end + 12 * bt;
+                break;
+            }
+        }
+
     /* The hold ends with verification, so a held frame may go on either MAC */
     if (held_by_verify(port, cls, f->len, f->t_end, t_start)) {
         ps_t end = verify_end_hi(port, f->t_end);
@@ -7421,6 +7456,8 @@ int icn_model_tx(int port, const unsigned char *data, int len, int line_flags,
         if (mm_check_express(port, c, &m.frames[c->frame], c->var[c->delivered].cls,
                              t_start_ps) != ICN_OK)
             r = ICN_ERR;
+        if (in_pframe && mm_check_open_order(port, c, c->var[c->delivered].cls, t_start_ps))
+            r = ICN_ERR;
         cnt_add(port, MIB_TX_OVERRUN, ov == 1, ov != 0);
     } else {
         if (cut && m.sched[port].nrun)
@@ -7436,6 +7473,23 @@ int icn_model_tx(int port, const unsigned char *data, int len, int line_flags,
     return r;
 }
 
+/*
+ * A transmit disable of port 14 flushes its queue and abandons the frame in the extraction
+ * buffer. A copy surely enqueued before such a disable, which came before the status read that
+ * showed the copy ready, was flushed and must never be extracted.
+ */
+static int host_flushed(const copy_t *c, ps_t t_ready_read)
+{
+    const timeline *ctrl = &m.port_ctrl[HOST];
+    int i;
+
+    for (i = 0; i < ctrl->n; i++)
+        if (ctrl->p[i].t > c->t_ready + m.end_window && ctrl->p[i].t < t_ready_read &&
+            !(ctrl->p[i].v & 2))
+            return 1;
+    return 0;
+}
+
 int icn_model_host_rx(const unsigned char *data, int len, int ingress_port, long long t_ps)
 {
     if (len <= 0 || !data) {
@@ -7446,6 +7500,13 @@ int icn_model_host_rx(const unsigned char *data, int len, int ingress_port, long
 
     advance(t_ps);
     r = match_tx(HOST, data, len, 0, t_ps, PS_NEVER, PATH_EXPRESS, 0, ingress_port);
+    if (m.matched >= 0 &&
+        host_flushed(&m.copies[m.matched], m.hrx_ready_t != PS_NEVER ? m.hrx_ready_t : t_ps)) {
+        fail("host rx at %lld ps: frame %d extracted, but port 14's transmit was disabled while "
+             "it waited, which flushes it", t_ps, m.copies[m.matched].frame);
+        r = ICN_ERR;
+    }
+    m.hrx_ready_t = PS_NEVER;
     if (m.matched >= 0 && ts_rx_check(&m.frames[m.copies[m.matched].frame], t_ps) != ICN_OK)
         r = ICN_ERR;
     m.hrx_ts_read = 0;
@@ -7631,7 +7692,7 @@ static int mm_check_express(int p, const copy_t *c, const frame_t *f, int cls, p
                 r = ICN_ERR;
             }
         }
-    } else if (x->final_valid && express_ready_late(f) < x->final_end &&
+    } else if (x->final_valid && x->final_cls != cls && express_ready_late(f) < x->final_end &&
                express_waits_from(p, cls, f, x->final_data_start) != PS_NEVER &&
                express_waits_from(p, cls, f, x->final_data_start) < x->final_end) {
         /* The last preemptable mPacket went on whole although this frame was waiting */
@@ -7651,6 +7712,35 @@ static int mm_check_express(int p, const copy_t *c, const frame_t *f, int cls, p
     }
     x->final_valid = 0;
     return r;
+}
+
+/*
+ * Frames of one class leave in the order they were enqueued, so a frame of the class of the
+ * preemptable frame open between its fragments must wait for that frame's last fragment, even
+ * when its class became express or preemption was disabled meanwhile.
+ */
+static int mm_check_open_order(int p, const copy_t *c, int cls, ps_t ts)
+{
+    const mm_tx *x = &m.mtx[p];
+    int q, i;
+
+    if (!x->open)
+        return ICN_OK;
+
+    /* The delivery may have passed the open frame over already, and the head moved past it */
+    for (q = 0; q < m.qlen[p]; q++) {
+        const copy_t *o = &m.copies[m.queue[p][q]];
+        if (o == c || o->refused || (o->state != CP_PENDING && o->state != CP_SKIPPED))
+            continue;
+        if ((i = variant_match(o, x->buf, x->len, 1)) < 0)
+            continue;
+        if (o->var[i].cls != cls)
+            return ICN_OK;
+        fail("tx port %d at %lld ps: frame %d of class %d sent while frame %d of its class is "
+             "open between its fragments", p, ts, c->frame, cls, o->frame);
+        return ICN_ERR;
+    }
+    return ICN_OK;
 }
 
 /* A respond owed to the link partner must come before any new frame picked after it */
@@ -7758,9 +7848,11 @@ static int mm_tx_body(int p, const unsigned char *d, int n, ps_t ts, ps_t te, ps
         r = ICN_ERR;
     if (match_tx(p, x->buf, x->len, 0, x->t_first, te, PATH_PREEMPT, 1, -1) != ICN_OK)
         r = ICN_ERR;
+    x->final_cls = -1;
     if (m.matched >= 0) {
         const copy_t *c = &m.copies[m.matched];
         int cls = c->var[c->delivered].cls, i, ov = 0, o;
+        x->final_cls = cls;
         m.completed = m.matched;
         m.completed_t = x->t_first;
         for (i = 0; i < x->nburst; i++) {
@@ -8508,6 +8600,31 @@ static int nobuf_search(int g, long long *acc)
     return 0;
 }
 
+/*
+ * Most copies a port can count as PORT_DOWN: those sent to it while down, those cut on the
+ * wire, those still undelivered when it went down after they were ready, and whole frames that
+ * met a down event in their first gap bytes. A copy that was ready while the port stayed up is
+ * sent, however late.
+ */
+static long long down_bound(int e, long long abandoned)
+{
+    long long n = m.certain_drop[e][RSN_PORT_DOWN] + m.maybe_drop[e] + abandoned;
+    int q, i;
+
+    for (q = 0; q < m.qlen[e]; q++) {
+        const copy_t *c = &m.copies[m.queue[e][q]];
+        if (c->state == CP_DELIVERED || c->state == CP_ABANDONED || c->refused || c->voided ||
+            c->frer_drop)
+            continue;
+        if (port_down_in(e, c->t_ready, m.now))
+            n++;
+    }
+    for (i = 0; i < m.ntx[e]; i++)
+        if (m.txh[e][i].copy >= 0 && gap_hazard(e, &m.txh[e][i]))
+            n++;
+    return n;
+}
+
 static void reconcile(void)
 {
     long long missing[NPORT] = { 0 }, optional[NPORT] = { 0 }, abandoned[NPORT] = { 0 };
@@ -8572,6 +8689,10 @@ static void reconcile(void)
         if (!m.ever_down[e] && m.dut[e][DROP_BASE + RSN_PORT_DOWN].value)
             fail("report: port %d counts %lld PORT_DOWN, but it was never down", e,
                  m.dut[e][DROP_BASE + RSN_PORT_DOWN].value);
+        if (m.dut[e][DROP_BASE + RSN_PORT_DOWN].given &&
+            m.dut[e][DROP_BASE + RSN_PORT_DOWN].value > down_bound(e, abandoned[e]))
+            fail("report: port %d counts %lld PORT_DOWN, but only %lld copies met the port down",
+                 e, m.dut[e][DROP_BASE + RSN_PORT_DOWN].value, down_bound(e, abandoned[e]));
         if (m.dut[e][MIB_TX_UNDERRUN].value > abandoned[e])
             fail("report: port %d counts %lld TX_UNDERRUN, but only %lld frames were cut", e,
                  m.dut[e][MIB_TX_UNDERRUN].value, abandoned[e]);

@@ -675,7 +675,8 @@ static void test_port_down(void)
         icn_model_counter(p, TX_UNDERRUN, 0);
         icn_model_counter(p, DROP(NO_BUFFER), 0);
     }
-    CHECK(icn_model_report("") == 2, "port 5 never down, and one copy too many there");
+    CHECK(icn_model_report("") == 3,
+          "port 5 never down, no copy met it down, and one copy too many there");
 }
 
 /* Strict priority: a waiting class 7 frame goes before a waiting class 0 frame */
@@ -855,6 +856,34 @@ static void test_host_port(void)
     CHECK(icn_model_counter(14, DROP(PORT_DOWN), 0) == 0, "nothing loops back to 14");
 }
 
+/* An injected frame for no port but 14 is NO_DEST, and a transmit disable flushes port 14 */
+static void test_host_controls(void)
+{
+    unsigned char f[64], g[64];
+
+    start(12, 2);
+    frame(f, MAC_A, MAC_B, 64, 160);
+    inject(f, 64, 0, 0);
+    inject(f, 64, 1 << 14, 0);
+    CHECK(icn_model_pending(-1) == 0, "nothing to send");
+    CHECK(icn_model_counter(14, RX_FRAMES, 2) == 0, "both received at 14");
+    CHECK(icn_model_counter(14, DROP(NO_DEST), 2) == 0, "both NO_DEST at 14");
+    CHECK(icn_model_report("") == 0, "clean");
+
+    start(12, 2);
+    frame(f, LLDP, MAC_A, 64, 161);
+    frame(g, LLDP, MAC_A, 64, 162);
+    rx(12, f, 64, 0);
+    rx(12, g, 64, 0);
+    now += 5 * US;
+    CHECK(icn_model_reg_read(0x6010, 0xc0401, 0, now) == 0, "first frame ready");
+    CHECK(icn_model_host_rx(f, 64, 12, now) == 0, "extracted before any disable");
+    wr(PORT_CTRL(14), 1);
+    wr(PORT_CTRL(14), 3);
+    CHECK(icn_model_reg_read(0x6010, 0xc0401, 0, now) == 0, "second frame shown ready");
+    CHECK(icn_model_host_rx(g, 64, 12, now) != 0, "queued across a transmit disable");
+}
+
 /* Receive disable at the frame start, and inside the header window */
 static void test_rx_disable(void)
 {
@@ -948,6 +977,7 @@ static void test_tx_max_bytes(void)
 {
     unsigned char f[200];
     long long t;
+    int lost;
 
     start(12, 2);
     vlan(1, (1 << 5) | (1 << 12), 0x7fff, 1);
@@ -979,6 +1009,34 @@ static void test_tx_max_bytes(void)
     icn_model_counter(5, TX_UNDERRUN, 0);
     icn_model_counter(12, DROP(NO_BUFFER), 0);
     CHECK(icn_model_report("") == 0, "cut copy and the copy while down are PORT_DOWN");
+
+    /* A copy ready 4 us after the re-enable must be sent, and may not count as PORT_DOWN */
+    for (lost = 0; lost < 2; lost++) {
+        start(12, 2);
+        vlan(1, (1 << 5) | (1 << 12), 0x7fff, 1);
+        wr(TX_MAX_BYTES, 100);
+        frame(f, BCAST, MAC_A, 200, 194);
+        t = rx(12, f, 200, 0);
+        CHECK(icn_model_tx(5, f, 92, ICN_LF_TX_ER, t + US) == 0, "cut with tx_er at the limit");
+        now = t + US + 200 * SPUR_BYTE;
+        wr(TX_MAX_BYTES, 0x640);
+        wr(PORT_REENABLE(5), 2);
+        now += 4 * US;
+        frame(f, BCAST, MAC_B, 64, 195);
+        t = rx(12, f, 64, 0);
+        CHECK(icn_model_pending(5) == 1, "a copy after the re-enable");
+        if (!lost)
+            CHECK(out(5, f, 64, t) == 0, "sent after the re-enable");
+        icn_model_counter(5, DROP(ADMISSION), 0);
+        icn_model_counter(5, DROP(NO_DESC), 0);
+        icn_model_counter(5, DROP(PORT_DOWN), 1 + lost);
+        icn_model_counter(5, TX_UNDERRUN, 0);
+        icn_model_counter(12, DROP(NO_BUFFER), 0);
+        if (lost)
+            CHECK(icn_model_report("") != 0, "the copy after the re-enable lost as PORT_DOWN");
+        else
+            CHECK(icn_model_report("") == 0, "only the cut copy is PORT_DOWN");
+    }
 }
 
 /* A class 6 frame picked before a class 7 frame was enqueued may go first */
@@ -1240,6 +1298,53 @@ static void test_mm_preempt(void)
                   "fragment count 1 in the first continuation");
             break;
         }
+    }
+}
+
+/*
+ * A frame of the class of a frame open between its fragments waits for its last fragment, also
+ * after the class was made express or preemption was disabled. Variants 0 and 1 make class 0
+ * express, 2 and 3 clear the enable, and the odd ones send Q ahead of P's continuation.
+ */
+static void test_mm_open_order(void)
+{
+    unsigned char p[300], q[100], x[64], x_out[64], buf[400];
+    long long tp, tx_end, s;
+    int n, variant;
+
+    for (variant = 0; variant < 4; variant++) {
+        mm_setup();
+        frame(p, BCAST, MAC_A, 300, 50);
+        frame(q, MAC_C, MAC_A, 100, 51);
+        express_pair(x, x_out, MAC_B, 52);
+        tp = rx(0, p, 300, 0);
+        s = tp + US;
+        tx_end = s + 108 * SPUR_BYTE;
+        now = tx_end - 72 * SPUR_BYTE;
+        icn_model_rx(2, x, 64, 0, now, tx_end);
+        CHECK(out(2, p, 300, tp) == 0, "P on port 2");
+        CHECK(out(0, x_out, 64, tx_end) == 0, "X on port 0");
+        n = frag(buf, -1, p, 103, 0);
+        CHECK(txm(1, SMD_S[0], buf, n, 7, s) == 0, "P cut after 103 bytes");
+        CHECK(txe(1, x_out, 64, txm_end + 12 * SPUR_BYTE) == 0, "X between the fragments");
+
+        /* Q of class 0 injected while X is on the wire */
+        if (variant < 2)
+            wr(PORT_PREEMPT(1), 0x00);
+        else
+            wr(PORT_MM_CTRL(1), 0x00030a00);
+        inject(q, 100, 1 << 1, 0);
+        if (variant & 1) {
+            CHECK(txe(1, q, 100, line_free[1] + 12 * SPUR_BYTE) != 0,
+                  "Q ahead of the rest of P");
+            continue;
+        }
+        n = frag(buf, SMD_S[0], p + 103, 197, 1);
+        CHECK(txm(1, SMD_C[0], buf, n, 6, line_free[1] + 12 * SPUR_BYTE) == 0,
+              "rest of P as a continuation");
+        CHECK(txe(1, q, 100, line_free[1] + 12 * SPUR_BYTE) == 0, "Q after P");
+        CHECK(icn_model_pending(-1) == 0, "all delivered");
+        CHECK(icn_model_report("") == 0, "clean");
     }
 }
 
@@ -3366,6 +3471,7 @@ int main(void)
     test_config_race();
     test_tx_error();
     test_host_port();
+    test_host_controls();
     test_rx_disable();
     test_reenable();
     test_tx_gap();
@@ -3374,6 +3480,7 @@ int main(void)
     test_mm_registers();
     test_mm_preempt();
     test_mm_class_split();
+    test_mm_open_order();
     test_mm_verify();
     test_mm_verify_hold();
     test_mm_trunk_respond();
