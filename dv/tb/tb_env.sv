@@ -59,6 +59,7 @@ package tb_env_pkg;
     `include "tests_qci.svh"
     `include "tests_flood.svh"
     `include "tests_reasons.svh"
+    `include "tests_ports.svh"
 
     task run();
       fork
@@ -117,6 +118,9 @@ package tb_env_pkg;
         "mpacket_flood":    test_mpacket_flood();
         "rx_reason_long":   test_rx_reason_long();
         "rx_reason_preamble": test_rx_reason_preamble();
+        "preempt_order":    test_preempt_order();
+        "tx_reenable":      test_tx_reenable();
+        "host_controls":    test_host_controls();
         default: begin
           fail($sformatf("unknown test %s", test_name));
           verdict();

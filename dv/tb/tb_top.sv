@@ -174,7 +174,9 @@ module tb_top;
     case (name)
       "registers", "latency":                                return 3000.0;
       "smoke", "host", "host_pop", "rx_timeout", "tx_watchdog", "bad_sa": return 6000.0;
-      "tx_max_bytes", "reset_tx_release", "rx_reason_long", "rx_reason_preamble": return 3000.0;
+      "tx_max_bytes", "reset_tx_release":                     return 3000.0;
+      "rx_reason_long", "rx_reason_preamble":                 return 3000.0;
+      "preempt_order", "tx_reenable", "host_controls":        return 3000.0;
       "desc_flood", "errors_rx", "jabber", "short_frame":     return 6000.0;
       "vlan", "aging", "reset_lines", "reset_core":           return 9000.0;
       "cell_drain", "reset_port", "congestion":               return 10000.0;
