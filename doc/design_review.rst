@@ -6,6 +6,9 @@ cases were worked through it (operations that meet on the same state, full queue
 resets in mid-operation) and its budgets were recomputed. A second reading of the plan against
 the requirements added cases R1 to R4. Rows F1 to F3 are faults of the fit check found after the
 RTL was written, F1 by reading, and rows P1 and P2 are faults that the formal proofs found.
+Rows L1 to L6 come from a later review of the design. Their fixes are being made, and until
+they are in, their tests fail and are listed as known issues (verification plan, "Known
+issues"), so for these rows the fix column gives the behaviour the fix must bring.
 
 Each row is a case that broke the design as it then stood, with the fix now in the design and
 what covers it. A name with a ``unit-`` or ``top-`` prefix is a test of ``make test``, and a
@@ -108,4 +111,26 @@ P2   Medium    The buffer manager's pick could move its pointer   The pointer mo
                                                                   release and dequeue picks of the queue manager     N - 1 grants in ``unit-bqm``
                                                                   are still built the earlier way (verification
                                                                   plan, "Known issues").
+L1   High      Trunk 12 sends a 1,500-byte class 0 frame as a     A frame open between its fragments finishes with   ``top-preempt_order`` (all three
+               preemptable frame and class 7 frames cut it. The   its continuations before any later frame of its    cases), ``make model-test``
+               enable is cleared, or class 0 is made express,     class, whatever the enable and ``PORT_PREEMPT``
+               while the frame is open between its fragments,     say meanwhile.
+               and a class 0 frame queued after it leaves first.
+               With class 0 made express during the first
+               fragment, the later frame cuts it.
+L2   High      Spur 1 is re-enabled 8 us after a byte-limit       A frame forwarded after the re-enable waits in     ``top-tx_reenable`` (byte limit; the
+               cut-off while its transmit FIFO still finishes     the port until the flush has ended, as after a     stall and transmit disable cases
+               the flush (``PORT_STATUS`` reads 8). A frame       transmit reset, and is then sent.                  pass), ``make model-test``
+               forwarded 4 us later is dropped as ``PORT_DOWN``.
+L3   Medium    With receive of port 14 disabled, injected frames  An injected frame takes the receive enable at its  ``top-host_controls``
+               are still forwarded and counted in ``RX_FRAMES``.  ``HOST_TX_CTRL`` write and is dropped as
+                                                                  ``RX_DISABLED``.
+L4   Medium    With transmit of port 14 disabled, its queued      Port 14 goes down as a line port does. Its queue   ``top-host_controls``, ``make
+               frames stay queued, the frame in the extraction    is flushed, its frame in progress abandoned, and   model-test``
+               buffer can still be read, and frames forwarded to  each such frame counted as ``PORT_DOWN``.
+               it are queued.
+L5   Low       An injected frame whose mask names no port but 14  Such a frame is dropped as ``NO_DEST`` at port     ``top-host_controls``, ``make
+               is counted only in ``RX_FRAMES``.                  14.                                                model-test``
+L6   Low       A 1,518-byte frame extracted through a gate        The host port counts no overrun.                   ``top-host_controls``
+               window of 1 us on port 14 counts ``TX_OVERRUN``.
 ===  ========  =================================================  =================================================  ====================================

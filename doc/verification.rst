@@ -24,7 +24,10 @@ Express frames must match an expected copy bit for bit, in order within their po
 and preemptable frames are reassembled from their mPackets first and then matched the same way.
 Received mPackets go through the model's own reassembly, which applies the receive rules of the
 merge sublayer. At the end of a test every counter is read over APB and reconciled, so that every
-input copy is accounted for exactly once: delivered, or counted under one reason.
+input copy is accounted for exactly once: delivered, or counted under one reason. ``PORT_DOWN``
+may count only copies that met their port down, that is copies sent to it while it was down, cut
+on the wire, or still waiting when it went down. Port 14 goes down the same way, so extracting a
+frame that was queued when the transmit of port 14 was disabled is an error.
 
 Each egress frame gets an earliest and a latest start. It may not start before its ingress frame
 ended, and its choice, at most the start allowance before its first preamble byte, must find its
@@ -44,7 +47,9 @@ Transmit mPackets   preamble lengths, frame and fragment counts, mCRCs, the mini
                     legal byte after the express frame was ready, no verify or respond inside a
                     preempted frame, ``MM_FRAG_TX``
 Class split         express classes as SMD-E and preemptable classes as SMD-S while preemption is
-                    active, the short-frame rule during verification
+                    active, the short-frame rule during verification, and no frame of the class of a
+                    preemptable frame that is open between its fragments ahead of that frame's last
+                    fragment, after the enable was cleared or the class made express
 Verification        the status sequence in ``PORT_MM_STATUS``, verify count and spacing, the failure
                     with ``MM_VERIFY_FAIL`` and interrupt status bit 7, one respond to every verify
                     received, sent after the frame in progress
@@ -482,6 +487,12 @@ Test                         What it checks
 ``top-aging``                learning and aging with a short ``AGE_TIME``
 ``top-host``                 injection to several ports, extraction of trapped frames
 ``top-host_pop``             ``HOST_RX_POP`` in mid-frame, after a whole frame and with nothing ready
+``top-host_controls``        port 14's own controls: receive disabled while two frames are injected (both dropped as
+                             ``RX_DISABLED``), injection masks of 0 and of port 14 alone (``NO_DEST`` at port 14 for each),
+                             a 1,518-byte trapped frame held by a gate list on port 14 that opens class 0 for 1 us in
+                             10 us (``TX_OVERRUN`` of port 14 stays 0), and transmit disabled with a frame in the
+                             extraction buffer and two queued (nothing left to extract, queue depth 0, those three and
+                             one forwarded afterwards counted as ``PORT_DOWN``)
 ``top-congestion``           several spurs to one spur, strict priority, a class 7 frame enqueued during a gap going
                              first, admission drops. The gap case is counted when the class 7 frame starts on the trunk
                              after the spur's last frame ended and leaves ahead of a class 6 frame that was waiting
@@ -509,6 +520,10 @@ Test                         What it checks
                              (``RX_TIMEOUT``). Each port receives a good frame afterwards
 ``top-tx_watchdog``          a transmit clock stopped in mid-frame; the rest of the old frame never leaves
 ``top-tx_max_bytes``         the byte limit of one transmission, preamble and SFD included
+``top-tx_reenable``          spur 1 brought back up by ``PORT_REENABLE`` 8 us after a stall cut-off (its transmit clock
+                             running again) and after a byte-limit cut-off, and by ``PORT_CTRL`` 8 us after a transmit
+                             disable in mid-frame. A 64-byte frame from trunk 12 that has arrived 4 us after each must be
+                             sent, and only the three cut frames count as ``PORT_DOWN``
 ``top-reset_lines``          spur and trunk receive and transmit resets, each alone in mid-traffic, with a frame on the
                              first receive edge after each recovery window
 ``top-reset_rx_end``         on spur 2 and trunk 12, receive resets after the end of 64-byte and longer ordinary frames:
@@ -559,6 +574,10 @@ Test                         What it checks
                              when it falls between the edge that samples ``rx_dv`` low and the next one and adds one
                              ``RX_RESET`` drop), transmit resets in a fragment and during
                              an express frame between two fragments, each followed by an access, a new verify and a frame
+``top-preempt_order``        trunk 12 with preemption active and class 0 preemptable: a class 0 frame A cut by class 7
+                             frames, and a class 0 frame B injected after the enable was cleared, or after class 0 was
+                             made express, while A is open between its fragments, and after class 0 was made express
+                             0.6 us into A. In each case A's last fragment must leave before B (class order on a port)
 ``top-gates``                random lists on spurs 0 and 1 and trunks 12 and 13 (1 to 6 entries, intervals of 40 ns, windows
                              shorter than a frame, cycles that cut or stretch the list), changed at random base times, most
                              inside a cycle of the running list, through 3.5 ms of traffic of all eight classes and a second
@@ -906,14 +925,15 @@ tests whose spurs were freely chosen moved as well, with their traffic on spurs 
 checks unchanged: ``top-host_pop`` (spurs 4 to 7, now 0 to 3), ``top-tx_watchdog`` and
 ``top-tx_max_bytes`` (spur 5, now 1) and ``top-reset_port`` (spurs 4 and 6, now 1 and 3).
 
-The 33 tests on the small build are ``top-frer_replication_1``, ``top-blocking``,
+The 36 tests on the small build are ``top-frer_replication_1``, ``top-blocking``,
 ``top-frer_cases_4``, ``top-stream_id``, ``top-preempt_random_2``, ``top-preempt_random_3``,
 ``top-frer_cases_3``, ``top-gates``, ``top-gate_cases``, ``top-gate_spur``,
 ``top-mpacket_flood``, ``top-qci_3``, ``top-frer_cases_1``, ``top-qci_2``, ``top-cbs``,
 ``top-preempt_errors``, ``top-preempt_corners``, ``top-frer_cases_2``, ``top-qci_1``,
 ``top-fit_verify``, ``top-reset_tx_release``, ``top-preempt_resets``, ``top-host_pop``,
 ``top-errors_rx``, ``top-jabber``, ``top-rx_timeout``, ``top-tx_watchdog``, ``top-tx_max_bytes``,
-``top-reset_lines``, ``top-reset_port``, ``top-cell_drain``, ``top-fit_preempt`` and ``top-ptp``.
+``top-reset_lines``, ``top-reset_port``, ``top-cell_drain``, ``top-fit_preempt``, ``top-ptp``,
+``top-tx_reenable``, ``top-host_controls`` and ``top-preempt_order``.
 
 The tests that stay at full size are these, each with its reason:
 
@@ -1021,6 +1041,13 @@ Run                    Simulated  CPU time, full size  CPU time, small
 =====================  =========  ===================  ===============
 
 The nine take 962 s on the small build against about 1,890 s at full size, 15.5 minutes less.
+
+The three tests of the later review cases (see "Known issues") were written for the small build,
+because each drives spur 1 or trunk 12 and the host port only. On seed 1, on the present design
+where all three fail, ``top-tx_reenable`` simulated 0.54 ms in 43 s of CPU time,
+``top-host_controls`` 0.24 ms in 19 s and ``top-preempt_order`` 0.14 ms in 10 s, at a load
+average of about 15. The 200 us that ``top-tx_reenable`` waits for its lost frame goes once the
+fault is fixed.
 
 CPU time of a CI run
 ~~~~~~~~~~~~~~~~~~~~
@@ -1827,6 +1854,36 @@ those frames. Its jabber cut-off in the preamble counted ``RX_CUTOFF`` and set t
 but no ``JABBER`` drop. The good frames of both tests were delivered, and the reference model
 predicted every counter as the tests do. The two tests take 101 to 109 s (1.35 ms simulated) and
 41 s (0.55 ms) of CPU time on the small build.
+
+``top-preempt_order``, ``top-tx_reenable`` and ``top-host_controls`` check cases L1 to L6 of the
+design review. They fail on the present design and are listed in ``dv/tests/known_issues.txt``
+until the fixes are in. On seed 1 the checks below failed, and every other check of the three
+tests passed.
+
+=======================  ==========================================  ==============================================
+Test                     Check that failed                           Seen on the present design
+=======================  ==========================================  ==============================================
+``top-preempt_order``    class 0 frame A ends before class 0 frame   With the enable cleared, B started at 40.42 us
+                         B, enqueued after it                        and A's continuation ended at 52.77 us. With
+                                                                     class 0 made express, B started at 73.93 us
+                                                                     and A ended at 86.28 us. With class 0 made
+                                                                     express during A's first fragment, B cut A at
+                                                                     97.02 us and A ended at 99.74 us. The model
+                                                                     reports each B as sent while A is open
+``top-tx_reenable``      the frame that arrived 4 us after the       ``PORT_STATUS`` read 8 as the frame arrived,
+                         byte-limit re-enable is sent, and           the frame was never sent, and ``PORT_DOWN`` of
+                         ``PORT_DOWN`` counts only the three cut     spur 1 read 4 against 3, above the model's
+                         frames                                      bound as well. The stall and transmit disable
+                                                                     cases passed
+``top-host_controls``    receive disabled, ``RX_DISABLED`` 2 and     both frames sent on trunk 12, ``RX_DISABLED``
+                         nothing sent                                0 and ``RX_FRAMES`` 2
+``top-host_controls``    empty masks, ``NO_DEST`` 2 at port 14       ``NO_DEST`` 0
+``top-host_controls``    ``TX_OVERRUN`` of port 14 is 0              1
+``top-host_controls``    transmit disabled, nothing ready, queue     ``HOST_RX_STATUS`` 000C0481, ``QUEUE_DEPTH``
+                         depth 0, ``PORT_DOWN`` 4, nothing ready     00010001, then 00020002 after the frame
+                         after the enable                            forwarded while down, ``PORT_DOWN`` 0, and the
+                                                                     frame still ready after the enable
+=======================  ==========================================  ==============================================
 
 The reset handshake of the clock-crossing FIFO, the shared round-robin pick of the buffer manager
 and the reassembly unit's event queues were changed before the last CI rehearsal, so every test

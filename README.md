@@ -59,8 +59,10 @@ reference model.
 - A reset of each clock domain alone, with the rules of the interface specification.
 
 Every test of `make test` passed on seed 1 in the last CI rehearsal, `top-blocking` in a run of
-its own after its first run was stopped from outside. The known issues, among them the
-weaknesses found by reading that no test drives, are listed in `doc/verification.rst`.
+its own after its first run was stopped from outside. Three tests added since for later review
+cases (`top-preempt_order`, `top-tx_reenable` and `top-host_controls`) fail on the present
+design until their fixes are in. The known issues, among them the weaknesses found by reading
+that no test drives, are listed in `doc/verification.rst`.
 
 ## Measured results
 
