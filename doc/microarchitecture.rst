@@ -897,6 +897,28 @@ reader, and while ``sts_mm_verifying`` is high a class in ``preempt_mask`` waits
 frame is short enough for the blocking bound (119 bytes as stored on a spur, 113 on a spur that
 inserts R-TAGs).
 
+A class stays with the path that took its last frame until that path's reader is idle again
+(``exp_busy``, ``pre_busy``), and is not offered on the other path before. This matters only when
+the preemption mode changes while a frame is open. For example, when the enable is cleared or
+``PORT_PREEMPT`` makes class 0 express while a class-0 frame waits between two fragments, the
+next class-0 frame waits on the express path until the continuations have been sent. A reader's
+busy falls once the last byte of its frame has entered the port's FCS generator, which holds at
+most two bytes besides the FCS. That is far less than the 64 bytes a cut leaves, so the frame can
+no longer be cut and whatever the other path starts afterwards goes on the wire behind it. The
+same holds the other way, for a class made preemptable while an express frame of it is chosen or
+being sent.
+
+A class is held by a path from the cycle it is eligible there, through a pending offer, until the
+reader's busy ends with no offer pending, and each path's eligibility register is masked by the
+other path's held set. The two eligible sets never name one class at once, because a mode change
+holds every class back for two cycles. Once a mode change has moved a class with an open frame off
+the preemptable path, that path takes no new frame until its reader is idle, so a stream of other
+preemptable classes cannot keep the moved class waiting. The express path needs no such rule,
+because no preemptable frame starts while the express reader is busy anyway (``tx_pending``).
+The open frame finishes after the enable is cleared, because the merge sublayer resumes a
+continuation whether or not preemption is active. Like any continuation it waits while hold is
+asserted.
+
 Each port's scheduler holds the port's gate engine, fit check, shapers and its block of region 8
 registers. The gate engine keeps both gate control lists in one ``icn_ram_1r1w`` of 128 words
 (``fakeregfile_128x64``), the operational half picked by a bank bit that a swap flips. It works
@@ -995,7 +1017,10 @@ Signal                        Width  Dir  Connects to
 ``irq_gate_error``            1      out  ``icn_sched_regs`` ``sch_gate_error[p]``
 ``overrun``                   1      out  ``icn_sched_regs`` ``sch_overrun[p]``
 ``exp_sel_*``                 5      out  express reader ``sel_*``
+``exp_busy``                  1      in   express reader ``busy``, high from the cycle after a
+                                          take until the frame's last byte is in the MAC
 ``pre_sel_*``                 5      out  preemptable reader ``sel_*``
+``pre_busy``                  1      in   preemptable reader ``busy``, 0 on the host port
 ============================  =====  ===  ====================================================
 
 ``icn_sched_regs`` serves region 8. Address bits 11:8 pick the port, whose scheduler gets the

@@ -181,7 +181,10 @@ Test                 What it checks
                      and of frames that reach 1,532 bytes
 ``unit-sched``       strict priority, express and preemptable split, hold, the short-frame rule
                      during verify with and without R-TAG insertion, the offer hold-off, port
-                     down, frames reaching an empty queue shortly before a close
+                     down, frames reaching an empty queue shortly before a close, and the order of
+                     one class's frames when the enable is cleared, or ``PORT_PREEMPT`` moves the
+                     class to the other path, while a frame of it is open there (in both
+                     directions, then random modes and frame times under a check of every take)
 ``unit-gate``        the gate engine against the bench's own model of the list arithmetic: 64
                      entries of 40 ns after reset, swaps in mid-cycle, every refused change, time
                      steps back and forward, hold lead and hold at swaps, fit check cases with a

@@ -9,6 +9,8 @@ module icn_sched_sva (
     input logic       pre_sel_valid,
     input logic       pre_sel_ready,
     input logic [2:0] pre_sel_class,
+    input logic       exp_busy,
+    input logic       pre_busy,
     input logic       sch_exp_up,
     input logic       sch_pre_up,
     input logic       hold,
@@ -63,6 +65,33 @@ module icn_sched_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       !sts_mm_active ##1 !sts_mm_active |-> sch_pre_elig_q == 8'd0);
 
+  // Classes of the frames each reader has taken since it was last idle
+  logic [7:0] exp_open;
+  logic [7:0] pre_open;
+  wire        exp_take = exp_sel_valid && exp_sel_ready;
+  wire        pre_take = pre_sel_valid && pre_sel_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exp_open <= 8'd0;
+      pre_open <= 8'd0;
+    end else begin
+      exp_open <= (exp_busy ? exp_open : 8'd0) | (exp_take ? 8'd1 << exp_sel_class : 8'd0);
+      pre_open <= (pre_busy ? pre_open : 8'd0) | (pre_take ? 8'd1 << pre_sel_class : 8'd0);
+    end
+  end
+
+  // a class is offered on one path at a time, and never while the other still has its frame
+  a_class_on_one_path :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(exp_sel_valid && pre_sel_valid && exp_sel_class == pre_sel_class));
+
+  a_exp_take_after_pre :
+  assert property (@(posedge clk) disable iff (!rst_n) exp_take |-> !pre_open[exp_sel_class]);
+
+  a_pre_take_after_exp :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_take |-> !exp_open[pre_sel_class]);
+
   a_offers_known :
   assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({exp_sel_valid, pre_sel_valid, hold}));
@@ -78,6 +107,8 @@ bind icn_sched icn_sched_sva u_icn_sched_sva (
     .pre_sel_valid (pre_sel_valid),
     .pre_sel_ready (pre_sel_ready),
     .pre_sel_class (pre_sel_class),
+    .exp_busy      (exp_busy),
+    .pre_busy      (pre_busy),
     .sch_exp_up    (sch_exp_up),
     .sch_pre_up    (sch_pre_up),
     .hold          (hold),

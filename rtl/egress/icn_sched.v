@@ -5,9 +5,11 @@
 // hold is asserted. Hold rises ahead of SetAndHoldMAC events and of every close of a
 // preemptable class. Otherwise every class goes to the express reader, and during verify a
 // preemptable class waits for a frame short enough for the blocking bound. The highest eligible
-// class of each set is offered while that path is open. The class of each frame taken is kept
-// until the MAC shows the frame on the wire, which drives the shapers' transmit state and the
-// overrun count at gate closes.
+// class of each set is offered while that path is open. A class taken on one path is not offered
+// on the other until the first path's reader is idle, so a change of the preemption mode never
+// lets a frame pass an earlier one of its class. The class of each frame taken is kept until the
+// MAC shows the frame on the wire, which drives the shapers' transmit state and the overrun count
+// at gate closes.
 
 module icn_sched #(
     parameter PORT = 0
@@ -58,15 +60,18 @@ module icn_sched #(
     output wire irq_gate_error,
     output wire overrun,
 
-    // express reader, or the only reader of the host port
+    // Express reader, or the only reader of the host port. exp_busy must be high from the cycle
+    // after a take until the frame's last byte has entered the MAC.
     output wire       exp_sel_valid,
     input  wire       exp_sel_ready,
     output wire [2:0] exp_sel_class,
+    input  wire       exp_busy,
 
-    // preemptable reader
+    // preemptable reader, with busy as above
     output wire       pre_sel_valid,
     input  wire       pre_sel_ready,
-    output wire [2:0] pre_sel_class
+    output wire [2:0] pre_sel_class,
+    input  wire       pre_busy
 );
 
   `include "icn_params.vh"
@@ -355,20 +360,65 @@ module icn_sched #(
   // Eligibility
   reg  [NC-1:0] sch_exp_elig_q;
   reg  [NC-1:0] sch_pre_elig_q;
+  wire [NC-1:0] sch_held_by_exp;
+  wire [NC-1:0] sch_held_by_pre;
   wire [NC-1:0] sch_base = q_head_valid & head_seen_q2 & {NC{fit_mode_steady}} & gate_open &
                            fit_ok & shaper_ok;
   wire [NC-1:0] sch_long_in_verify = preempt_mask & ~short_ok & {NC{sts_mm_verifying}};
+  wire [NC-1:0] sch_exp_want = sch_base & ~sch_long_in_verify &
+                               (sts_mm_active ? ~preempt_mask : {NC{1'b1}});
+  wire [NC-1:0] sch_pre_want = sts_mm_active ? (sch_base & preempt_mask) : {NC{1'b0}};
+
+  // Once the mode has moved a class off the preemptable path while a frame of it is open there,
+  // that path takes no new frame until its reader is idle. Otherwise a steady stream of other
+  // preemptable classes would keep the reader busy, and the class would wait on the express path
+  // for as long.
+  wire          sch_pre_drain;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_exp_elig_q <= {NC{1'b0}};
       sch_pre_elig_q <= {NC{1'b0}};
     end else begin
-      sch_exp_elig_q <= sch_base & ~sch_long_in_verify &
-                        (sts_mm_active ? ~preempt_mask : {NC{1'b1}});
-      sch_pre_elig_q <= sts_mm_active ? (sch_base & preempt_mask) : {NC{1'b0}};
+      sch_exp_elig_q <= sch_exp_want & ~sch_held_by_pre;
+      sch_pre_elig_q <= sch_pre_want & ~sch_held_by_exp & {NC{!sch_pre_drain}};
     end
   end
+
+  // Classes held by each path
+  // A class is held from the cycle it is eligible on a path until that path's reader is idle
+  // with no offer pending. Its frame has then entered the MAC except for a few bytes, too few to
+  // be cut, so a frame the other path takes afterwards goes on the wire behind it. The two
+  // eligible sets are never both set for one class, because a mode change holds every class
+  // back for two cycles.
+  reg  [NC-1:0] sch_exp_taken_q;
+  reg  [NC-1:0] sch_pre_taken_q;
+  reg  [NC-1:0] sch_exp_offered;
+  reg  [NC-1:0] sch_pre_offered;
+  wire          sch_exp_valid;
+  wire          sch_pre_valid;
+  integer c2;
+
+  always @(*) begin
+    for (c2 = 0; c2 < NC; c2 = c2 + 1) begin
+      sch_exp_offered[c2] = sch_exp_valid && (exp_sel_class == c2[2:0]);
+      sch_pre_offered[c2] = sch_pre_valid && (pre_sel_class == c2[2:0]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_exp_taken_q <= {NC{1'b0}};
+      sch_pre_taken_q <= {NC{1'b0}};
+    end else begin
+      sch_exp_taken_q <= (exp_busy ? sch_exp_taken_q : {NC{1'b0}}) | sch_exp_offered;
+      sch_pre_taken_q <= (pre_busy ? sch_pre_taken_q : {NC{1'b0}}) | sch_pre_offered;
+    end
+  end
+
+  assign sch_held_by_exp = sch_exp_elig_q | sch_exp_offered | sch_exp_taken_q;
+  assign sch_held_by_pre = sch_pre_elig_q | sch_pre_offered | sch_pre_taken_q;
+  assign sch_pre_drain   = |((sch_pre_offered | sch_pre_taken_q) & ~preempt_mask);
 
   // Offers
   // A pending offer is drained through the pick's take path as soon as its path closes, so an
@@ -376,8 +426,6 @@ module icn_sched #(
   // starts only delays the first offer after the path opens again by a few cycles.
   wire sch_exp_up = !port_down && sts_tx_open;
   wire sch_pre_up = !port_down && sts_ptx_open && !gate_hold;
-  wire sch_exp_valid;
-  wire sch_pre_valid;
 
   icn_sched_pick u_exp (
       .clk      (clk),

@@ -815,6 +815,7 @@ module icn_switch #(
         wire        pre_sel_ready;
         wire [ 2:0] pre_sel_class;
         wire        exp_busy;
+        wire        pre_busy;
         // the express path has no use for the wire length, which the merge sublayer needs
         // only on the preemptable path
         /* verilator lint_off UNUSEDSIGNAL */
@@ -899,9 +900,11 @@ module icn_switch #(
             .exp_sel_valid   (exp_sel_valid),
             .exp_sel_ready   (exp_sel_ready),
             .exp_sel_class   (exp_sel_class),
+            .exp_busy        (exp_busy),
             .pre_sel_valid   (pre_sel_valid),
             .pre_sel_ready   (pre_sel_ready),
-            .pre_sel_class   (pre_sel_class)
+            .pre_sel_class   (pre_sel_class),
+            .pre_busy        (pre_busy)
         );
 
         icn_bqm_reader #(
@@ -954,9 +957,8 @@ module icn_switch #(
 
         if (IS_LINE) begin : g_pre
           localparam C = PB + p;
-          // preemptable reader activity and the ingress port are for the host port only
+          // the ingress port is for the host port only
           /* verilator lint_off UNUSEDSIGNAL */
-          wire       pre_busy;
           wire [3:0] pre_tx_inport;
           /* verilator lint_on UNUSEDSIGNAL */
 
@@ -1059,6 +1061,7 @@ module icn_switch #(
           wire unused_pre = pre_sel_valid || (|pre_sel_class);
           /* verilator lint_on UNUSEDSIGNAL */
           assign pre_sel_ready     = 1'b0;
+          assign pre_busy          = 1'b0;
           assign port_tx_active[p] = exp_busy;
         end
       end else begin : g_off

@@ -218,9 +218,11 @@ module tb_gate;
           .exp_sel_valid   (exp_valid[i]),
           .exp_sel_ready   (exp_ready[i]),
           .exp_sel_class   (exp_class[i]),
+          .exp_busy        (1'b0),
           .pre_sel_valid   (pre_valid[i]),
           .pre_sel_ready   (pre_ready[i]),
-          .pre_sel_class   (pre_class[i])
+          .pre_sel_class   (pre_class[i]),
+          .pre_busy        (1'b0)
       );
 
       assign gate_open[i] = u_sched.gate_open;

@@ -1,6 +1,7 @@
 // Scheduler testbench: strict priority, the express and preemptable split, the paths opening
 // and closing, hold from a SetAndHoldMAC list, the short-frame rule during verify, the hold-off
-// after a taken class, and offers that follow the port. A spur and a trunk get the same inputs.
+// after a taken class, offers that follow the port, and the order of one class's frames when the
+// preemption mode moves the class to the other path. A spur and a trunk get the same inputs.
 
 `timescale 1ns / 1ps
 
@@ -8,6 +9,7 @@ module tb_sched;
 
   localparam int NUM_TRIALS = 3000;
   localparam int NUM_PORT_TRIALS = 600;
+  localparam int NUM_ORDER_TRIALS = 400;
   localparam int STALE = 8;
   localparam int NI = 2;
   localparam int SPUR_SHORT_MAX = 119;
@@ -58,6 +60,8 @@ module tb_sched;
   wire       pre_valid[NI];
   logic      pre_ready[NI];
   wire [2:0] pre_class[NI];
+  logic      exp_busy[NI];
+  logic      pre_busy[NI];
   logic      cfg_req[NI];
   logic      cfg_we = 1'b0;
   logic [7:0] cfg_addr = '0;
@@ -109,10 +113,41 @@ module tb_sched;
         .exp_sel_valid   (exp_valid[i]),
         .exp_sel_ready   (exp_ready[i]),
         .exp_sel_class   (exp_class[i]),
+        .exp_busy        (exp_busy[i]),
         .pre_sel_valid   (pre_valid[i]),
         .pre_sel_ready   (pre_ready[i]),
-        .pre_sel_class   (pre_class[i])
+        .pre_sel_class   (pre_class[i]),
+        .pre_busy        (pre_busy[i])
     );
+  end
+
+  // Reader models
+  // A take keeps its reader busy from the next cycle for the path's frame time, or until a case
+  // ends the frame. A frame time of 0 leaves the reader idle.
+  localparam int UNTIL_ENDED = 1_000_000;
+  int exp_frame_cycles = 0;
+  int pre_frame_cycles = 0;
+  int exp_left[NI];
+  int pre_left[NI];
+  bit exp_end[NI];
+  bit pre_end[NI];
+
+  always @(posedge clk) begin
+    for (int i = 0; i < NI; i++) begin
+      if (exp_valid[i] && exp_ready[i]) exp_left[i] <= exp_frame_cycles;
+      else if (exp_end[i]) exp_left[i] <= 0;
+      else if (exp_left[i] > 0) exp_left[i] <= exp_left[i] - 1;
+      if (pre_valid[i] && pre_ready[i]) pre_left[i] <= pre_frame_cycles;
+      else if (pre_end[i]) pre_left[i] <= 0;
+      else if (pre_left[i] > 0) pre_left[i] <= pre_left[i] - 1;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NI; i++) begin
+      exp_busy[i] = (exp_left[i] > 0);
+      pre_busy[i] = (pre_left[i] > 0);
+    end
   end
 
   // Register writes to both DUTs at once
@@ -212,6 +247,165 @@ module tb_sched;
     end
   endtask
 
+  // Order across a mode change. Frame A of class 0 is open on one path when the mode moves the
+  // class to the other: the enable cleared (case 0) or the class made express (case 1) with A on
+  // the preemptable path, or the class made preemptable (case 2) with A on the express path.
+  // Frame B of class 0 waits behind A with class 7 (express) and class 2 (preemptable). B may
+  // only be taken once A's reader is idle, and must be taken soon after. In case 1 the
+  // preemptable path takes nothing else meanwhile, so A's reader drains.
+  localparam int ORDER_WAIT = 400;
+
+  task automatic order_case(input int kind);
+    bit a_pre = (kind != 2);
+    bit taken_a[NI], taken_b[NI], taken_c2[NI];
+    int exp7 = 0;
+    preempt_mask = a_pre ? 8'h05 : 8'h04;
+    mm_active    = 1'b1;
+    mm_verifying = 1'b0;
+    rtag         = 1'b0;
+    port_down    = 1'b0;
+    tx_open      = 1'b1;
+    ptx_open     = 1'b1;
+    q_head_valid = 8'h00;
+    for (int c = 0; c < 8; c++) head_len[c] = 11'd64;
+    exp_frame_cycles = a_pre ? 40 : UNTIL_ENDED;
+    pre_frame_cycles = a_pre ? UNTIL_ENDED : 40;
+    repeat (STALE + 5) @(negedge clk);
+
+    // A
+    q_head_valid = 8'h01;
+    for (int i = 0; i < NI; i++) begin
+      taken_a[i] = 0;
+      if (a_pre) pre_ready[i] = 1'b1;
+      else exp_ready[i] = 1'b1;
+    end
+    for (int k = 0; k < STALE + 8; k++) begin
+      @(posedge clk);
+      for (int i = 0; i < NI; i++) begin
+        if (a_pre && pre_valid[i] && pre_ready[i]) taken_a[i] = (pre_class[i] == 3'd0);
+        if (!a_pre && exp_valid[i] && exp_ready[i]) taken_a[i] = (exp_class[i] == 3'd0);
+      end
+      @(negedge clk);
+      for (int i = 0; i < NI; i++) begin
+        if (taken_a[i]) begin
+          pre_ready[i] = 1'b0;
+          exp_ready[i] = 1'b0;
+        end
+      end
+    end
+    for (int i = 0; i < NI; i++) if (!taken_a[i]) fail($sformatf("case %0d: A not taken", kind));
+
+    // B behind A, and the change while A is open
+    q_head_valid = 8'h85;
+    repeat (STALE) @(negedge clk);
+    case (kind)
+      0: begin
+        mm_active = 1'b0;
+        ptx_open  = 1'b0;
+      end
+      1: preempt_mask = 8'h04;
+      default: preempt_mask = 8'h05;
+    endcase
+    repeat (4) @(negedge clk);
+    for (int i = 0; i < NI; i++) begin
+      exp_ready[i] = 1'b1;
+      pre_ready[i] = 1'b1;
+    end
+    for (int k = 0; k < ORDER_WAIT; k++) begin
+      @(posedge clk);
+      for (int i = 0; i < NI; i++) begin
+        if (exp_valid[i] && exp_ready[i]) begin
+          if (exp_class[i] == 3'd0)
+            fail($sformatf("case %0d: B taken for express while A is open on the other path", kind));
+          if (exp_class[i] == 3'd7) exp7++;
+        end
+        if (pre_valid[i] && pre_ready[i]) begin
+          if (pre_class[i] == 3'd0)
+            fail($sformatf("case %0d: B taken for preemption while A is open on the other path",
+                           kind));
+          if (kind == 1)
+            fail($sformatf("case %0d: class %0d taken for preemption while class 0 waits for A",
+                           kind, pre_class[i]));
+        end
+      end
+    end
+    if (exp7 == 0) fail($sformatf("case %0d: class 7 not sent while A is open", kind));
+
+    // A ends once class 7 has gone, and B follows on its new path. Class 2 stays queued only
+    // where it has a path of its own (case 1), so that it cannot pass B by priority.
+    q_head_valid = (kind == 1) ? 8'h05 : 8'h01;
+    repeat (2 * STALE) @(negedge clk);
+    for (int i = 0; i < NI; i++) begin
+      taken_b[i] = 0;
+      taken_c2[i] = 0;
+      if (a_pre) pre_end[i] = 1'b1;
+      else exp_end[i] = 1'b1;
+    end
+    @(negedge clk);
+    for (int i = 0; i < NI; i++) begin
+      pre_end[i] = 1'b0;
+      exp_end[i] = 1'b0;
+    end
+    for (int k = 0; k < 4 * STALE + 16; k++) begin
+      @(posedge clk);
+      for (int i = 0; i < NI; i++) begin
+        if (exp_valid[i] && exp_ready[i] && exp_class[i] == 3'd0) taken_b[i] = 1;
+        if (pre_valid[i] && pre_ready[i] && pre_class[i] == 3'd0) taken_b[i] = 1;
+        if (pre_valid[i] && pre_ready[i] && pre_class[i] == 3'd2) taken_c2[i] = 1;
+      end
+    end
+    for (int i = 0; i < NI; i++) begin
+      if (!taken_b[i]) fail($sformatf("case %0d: B not taken after A ended", kind));
+      if (kind == 1 && !taken_c2[i])
+        fail($sformatf("case %0d: class 2 not taken for preemption after A ended", kind));
+      exp_ready[i] = 1'b0;
+      pre_ready[i] = 1'b0;
+    end
+    q_head_valid = 8'h00;
+    repeat (4 * STALE) @(negedge clk);
+    for (int i = 0; i < NI; i++) begin
+      exp_end[i] = 1'b1;
+      pre_end[i] = 1'b1;
+    end
+    @(negedge clk);
+    for (int i = 0; i < NI; i++) begin
+      exp_end[i] = 1'b0;
+      pre_end[i] = 1'b0;
+    end
+    exp_frame_cycles = 0;
+    pre_frame_cycles = 0;
+    $display("order case %0d: B held %0d cycles behind A, then taken", kind, ORDER_WAIT);
+  endtask
+
+  // Random modes, queues and frame times with both readers always ready; the order checker
+  // above watches every take
+  task automatic order_trials(input int n);
+    for (int i = 0; i < NI; i++) begin
+      exp_ready[i] = 1'b1;
+      pre_ready[i] = 1'b1;
+    end
+    for (int t = 0; t < n; t++) begin
+      @(negedge clk);
+      q_head_valid = 8'($urandom);
+      if ($urandom_range(0, 1) == 0) preempt_mask = 8'($urandom);
+      mm_active = ($urandom_range(0, 3) != 0);
+      mm_verifying = !mm_active && ($urandom_range(0, 1) == 0);
+      ptx_open = ($urandom_range(0, 4) != 0);
+      tx_open = ($urandom_range(0, 7) != 0);
+      exp_frame_cycles = $urandom_range(1, 60);
+      pre_frame_cycles = $urandom_range(1, 300);
+      repeat ($urandom_range(5, 120)) @(negedge clk);
+    end
+    for (int i = 0; i < NI; i++) begin
+      exp_ready[i] = 1'b0;
+      pre_ready[i] = 1'b0;
+    end
+    q_head_valid = 8'h00;
+    exp_frame_cycles = 0;
+    pre_frame_cycles = 0;
+    repeat (400) @(negedge clk);
+  endtask
+
   int exp_taken;
   int pre_taken;
   int hold_trials;
@@ -244,6 +438,53 @@ module tb_sched;
       pre_class_q[i] <= pre_class[i];
     end
   end
+
+  // Frames of one class leave in order: a class is never taken on one path while the other
+  // path's reader still has a frame of it. A take of a class whose last frame went on the other
+  // path is a path change.
+  logic [7:0] exp_open[NI], pre_open[NI];
+  int last_path[NI][8];
+  int path_changes = 0;
+
+  initial
+    for (int i = 0; i < NI; i++) begin
+      exp_open[i] = 8'd0;
+      pre_open[i] = 8'd0;
+      for (int c = 0; c < 8; c++) last_path[i][c] = -1;
+    end
+
+  always @(posedge clk) begin
+    for (int i = 0; i < NI; i++) begin
+      bit exp_take, pre_take;
+      exp_take = exp_valid[i] && exp_ready[i];
+      pre_take = pre_valid[i] && pre_ready[i];
+      if (rst_n) begin
+        if (exp_take && pre_open[i][exp_class[i]])
+          fail($sformatf("port %0d class %0d taken for express while its preemptable frame is open",
+                         i, exp_class[i]));
+        if (pre_take && exp_open[i][pre_class[i]])
+          fail($sformatf("port %0d class %0d taken for preemption while its express frame is open",
+                         i, pre_class[i]));
+        if (exp_take) begin
+          if (last_path[i][exp_class[i]] == 1) path_changes++;
+          last_path[i][exp_class[i]] = 0;
+        end
+        if (pre_take) begin
+          if (last_path[i][pre_class[i]] == 0) path_changes++;
+          last_path[i][pre_class[i]] = 1;
+        end
+      end
+      exp_open[i] <= (exp_busy[i] ? exp_open[i] : 8'd0) | (exp_take ? 8'd1 << exp_class[i] : 8'd0);
+      pre_open[i] <= (pre_busy[i] ? pre_open[i] : 8'd0) | (pre_take ? 8'd1 << pre_class[i] : 8'd0);
+    end
+  end
+
+  // coverage only: a class waited on one path for its frame on the other
+  int order_waits = 0;
+  always @(posedge clk)
+    if (rst_n && (|(g_dut[0].u_sched.sch_exp_want & g_dut[0].u_sched.sch_pre_taken_q) ||
+                  |(g_dut[0].u_sched.sch_pre_want & g_dut[0].u_sched.sch_exp_taken_q)))
+      order_waits++;
 
   // coverage only: an offer was pending when its path closed
   always @(posedge clk)
@@ -368,6 +609,10 @@ module tb_sched;
       exp_ready[i] = 1'b0;
       pre_ready[i] = 1'b0;
       cfg_req[i] = 1'b0;
+      exp_left[i] = 0;
+      pre_left[i] = 0;
+      exp_end[i] = 1'b0;
+      pre_end[i] = 1'b0;
     end
     for (int c = 0; c < 8; c++) head_len[c] = 11'd64;
     repeat (4) @(negedge clk);
@@ -436,12 +681,17 @@ module tb_sched;
     arrivals_at_close(40, arrivals);
     $display("arrivals at an empty queue near a close: %0d", arrivals);
 
+    for (int kind = 0; kind < 3; kind++) order_case(kind);
+    order_trials(NUM_ORDER_TRIALS);
+    $display("order trials %0d, classes moved between paths %0d, cycles a class waited %0d",
+             NUM_ORDER_TRIALS, path_changes, order_waits);
+
     $display("trials %0d, express taken %0d, preemptable taken %0d, hold %0d, verify %0d, hold-off %0d",
              NUM_TRIALS * 5 / 3, exp_taken, pre_taken, hold_trials, verify_trials, stale_trials);
     $display("port trials %0d, taken %0d, offers drained %0d", NUM_PORT_TRIALS, port_taken[0],
              drained_trials);
     if (pre_taken == 0 || hold_trials == 0 || verify_trials == 0 || stale_trials == 0 ||
-        drained_trials == 0)
+        drained_trials == 0 || path_changes == 0 || order_waits == 0)
       fail("a case was not exercised");
     $display("TEST PASSED");
     $finish;
