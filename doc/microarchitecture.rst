@@ -988,7 +988,8 @@ it as their transmit state, and a gate that closes on that class while the wire 
 ``TX_OVERRUN``. This needs two things of the port: ``sts_tx_active`` is high from the first
 preamble byte to the last FCS or mCRC byte of every frame or mPacket from a reader, but not for
 verify and respond mPackets, and ``sts_ptx_open`` does not rise before the previous preemptable
-frame has been sent whole.
+frame has been sent whole. The host port has no overrun counting, so its scheduler never raises
+``overrun``, and ``icn_sched_regs`` ignores port 14's input as well.
 
 ============================  =====  ===  ====================================================
 Signal                        Width  Dir  Connects to
@@ -1026,8 +1027,8 @@ Signal                        Width  Dir  Connects to
 ``icn_sched_regs`` serves region 8. Address bits 11:8 pick the port, whose scheduler gets the
 request a cycle later, and the answer goes back to ``icn_regs`` a cycle after it comes. A plain
 register takes three cycles, a ``LIST_CMD`` a few more, and a ConfigChange up to 200 cycles. The
-block also turns the schedulers' pulses into the two interrupt events, and their overruns into
-counter events on one event port of its own, in round robin.
+block also turns the schedulers' pulses into the two interrupt events, and the line ports'
+overruns into counter events on one event port of its own, in round robin.
 
 ==================================  =====  ===  ==============================================
 Signal                              Width  Dir  Connects to

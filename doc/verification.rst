@@ -190,9 +190,10 @@ Test                 What it checks
                      steps back and forward, hold lead and hold at swaps, fit check cases with a
                      frame that never fits, the R-TAG allowance, the hold lead of an express class
                      under preemption at ``addFragSize`` 0 and 1, hold ahead of a SetGateStates
-                     close of a preemptable class and its fit, ``TX_OVERRUN``, shaper credit
-                     (with a last frame dequeued before its preamble), a second boundary, far
-                     events that the walker appends behind a burst of short entries
+                     close of a preemptable class and its fit, ``TX_OVERRUN``, none on the host
+                     port for a frame busy across its gate's close, shaper credit (with a last
+                     frame dequeued before its preamble), a second boundary, far events that the
+                     walker appends behind a burst of short entries
 ``unit-merge``       a spur and a trunk port with a link partner model: every mPacket compared
                      byte for byte with a model of the specification, the cut decision checked at
                      every legal byte boundary, random express, preemptable and hold traffic at
@@ -1998,8 +1999,8 @@ Scheduled traffic and shapers
   this is the specified behaviour, and the ``unit-gate`` case for mutant M36 keeps every gate
   closed during its bursts to avoid it. No test runs 40 ns entries at 5 ns a cycle, the edge of
   the rule.
-* No test drives the gates or shapers of the host port. ``unit-gate``, ``unit-sched`` and every
-  top-level gate test use spurs and trunks only.
+* No test drives the shapers of the host port, and only one ``unit-gate`` case drives its gates,
+  for its overrun rule. ``unit-sched`` and every top-level gate test use spurs and trunks only.
 * The host port's shapers take "transmit active" from its reader's busy signal, which only
   approximates the time the frame spends in the extraction buffer.
 

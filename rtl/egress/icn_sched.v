@@ -8,8 +8,8 @@
 // class of each set is offered while that path is open. A class taken on one path is not offered
 // on the other until the first path's reader is idle, so a change of the preemption mode never
 // lets a frame pass an earlier one of its class. The class of each frame taken is kept until the
-// MAC shows the frame on the wire, which drives the shapers' transmit state and the overrun count
-// at gate closes.
+// MAC shows the frame on the wire, which drives the shapers' transmit state and, on a line port,
+// the overrun count at gate closes.
 
 module icn_sched #(
     parameter PORT = 0
@@ -80,6 +80,7 @@ module icn_sched #(
   // queue state takes 6, and the fit check adds two stages.
   localparam [3:0] STALE_CYCLES = 4'd8;
   localparam NC = ICN_NUM_CLASSES;
+  localparam IS_HOST = (PORT == ICN_HOST_PORT);
 
   // Registers
   wire [    47:0] adm_base_sec;
@@ -309,7 +310,7 @@ module icn_sched #(
     end
   end
 
-  assign overrun = wire_overrun_q;
+  assign overrun = IS_HOST ? 1'b0 : wire_overrun_q;
 
   // Shapers
   wire [NC-1:0] shaper_ok;

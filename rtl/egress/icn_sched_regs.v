@@ -1,8 +1,8 @@
 // Region 8 of the configuration bus: the port blocks of the scheduled-traffic units.
 // Address bits 11:8 pick the port, whose scheduler gets the request a cycle later on its own
 // request line, and its answer is passed back a cycle after it comes. The same block gathers
-// the schedulers' gate interrupts and their overrun counts, which leave on one counter event port
-// in round robin.
+// the schedulers' gate interrupts and the line ports' overrun counts, which leave on one counter
+// event port in round robin.
 
 module icn_sched_regs #(
     parameter [14:0] PORT_PRESENT = 15'h7FFF
@@ -50,6 +50,8 @@ module icn_sched_regs #(
 
   localparam NP = ICN_NUM_PORTS;
   localparam [3:0] PORT_UNMAPPED = 4'd15;
+  localparam [NP-1:0] HOST_BIT = 15'd1 << ICN_HOST_PORT;
+  localparam [NP-1:0] OVERRUN_PORTS = PORT_PRESENT & ~HOST_BIT;
 
   // Access states
   localparam [1:0] ACC_IDLE = 2'd0;
@@ -141,8 +143,9 @@ module icn_sched_regs #(
   assign irq_gate_error  = irq_error_q;
 
   // Overrun counts
-  // Each port keeps up to three overruns waiting for the counter port. A gate closes at most
-  // once every 16 cycles, so a port never has more waiting than that.
+  // Each line port keeps up to three overruns waiting for the counter port. A gate closes at
+  // most once every 16 cycles, so a port never has more waiting than that. The host port counts
+  // none.
   reg  [   1:0] ovr_wait_q  [0:NP-1];
   reg  [NP-1:0] ovr_want;
   reg           ovr_valid_q;
@@ -178,7 +181,7 @@ module icn_sched_regs #(
       ovr_port_q  <= 4'd0;
     end else begin
       for (p2 = 0; p2 < NP; p2 = p2 + 1) begin
-        case ({sch_overrun[p2] && PORT_PRESENT[p2], ovr_load && ovr_grant[p2]})
+        case ({sch_overrun[p2] && OVERRUN_PORTS[p2], ovr_load && ovr_grant[p2]})
           2'b10: if (ovr_wait_q[p2] != 2'd3) ovr_wait_q[p2] <= ovr_wait_q[p2] + 2'd1;
           2'b01: ovr_wait_q[p2] <= ovr_wait_q[p2] - 2'd1;
           default: ;

@@ -1,5 +1,6 @@
 // Gate engine testbench: two schedulers (spur port 2, trunk port 12) behind the region 8 block,
-// checked every cycle against the schedule model for gates, hold and the fit check
+// checked every cycle against the schedule model for gates, hold and the fit check, and the host
+// port's scheduler for its overrun rule
 
 `timescale 1ns / 1ps
 
@@ -111,7 +112,7 @@ module tb_gate;
   wire  [15:0] mib_octets;
 
   icn_sched_regs #(
-      .PORT_PRESENT(15'h1004)
+      .PORT_PRESENT(15'h5004)
   ) u_regs (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -230,6 +231,68 @@ module tb_gate;
     end
   endgenerate
 
+  // Host port scheduler, wired as the top level wires it: no merge sublayer, and the wire busy
+  // while its reader holds a frame
+  logic [7:0] host_queued = 8'h00;
+  logic       host_ready = 1'b0;
+  logic       host_busy = 1'b0;
+  logic       host_poke = 1'b0;
+  wire        host_ack;
+  wire [31:0] host_rdata;
+  wire        host_err;
+  wire        host_change;
+  wire        host_error;
+  wire        host_ovr;
+  wire        host_exp_valid;
+  wire [ 2:0] host_exp_class;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire        host_hold;
+  wire        host_pre_valid;
+  wire [ 2:0] host_pre_class;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  icn_sched #(
+      .PORT(14)
+  ) u_host (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .q_nonempty      (host_queued),
+      .q_head_valid    (host_queued),
+      .q_head_len      ({8{11'd1518}}),
+      .preempt_mask    (8'h00),
+      .add_frag_size   (2'd0),
+      .rtag_insert     (1'b0),
+      .port_down       (1'b0),
+      .sts_tx_open     (1'b1),
+      .sts_ptx_open    (1'b0),
+      .sts_mm_active   (1'b0),
+      .sts_mm_verifying(1'b0),
+      .sts_tx_active   (host_busy),
+      .sts_tx_pre      (1'b0),
+      .hold            (host_hold),
+      .ptp_time_sec    (bus_sec),
+      .ptp_time_ns     (bus_ns),
+      .time_step       (bus_step),
+      .cfg_req         (sch_cfg_req[14]),
+      .cfg_we          (sch_cfg_we),
+      .cfg_addr        (sch_cfg_addr),
+      .cfg_wdata       (sch_cfg_wdata),
+      .cfg_ack         (host_ack),
+      .cfg_rdata       (host_rdata),
+      .cfg_err         (host_err),
+      .irq_gate_change (host_change),
+      .irq_gate_error  (host_error),
+      .overrun         (host_ovr),
+      .exp_sel_valid   (host_exp_valid),
+      .exp_sel_ready   (host_ready),
+      .exp_sel_class   (host_exp_class),
+      .exp_busy        (host_busy),
+      .pre_sel_valid   (host_pre_valid),
+      .pre_sel_ready   (1'b0),
+      .pre_sel_class   (host_pre_class),
+      .pre_busy        (1'b0)
+  );
+
   always @(*) begin
     sch_cfg_ack     = '0;
     sch_cfg_rdata   = '0;
@@ -249,6 +312,12 @@ module tb_gate;
     sch_gate_change[12]       = g_dut[1].change;
     sch_gate_error[12]        = g_dut[1].error;
     sch_overrun[12]           = g_dut[1].ovr;
+    sch_cfg_ack[14]           = host_ack;
+    sch_cfg_rdata[14*32+:32]  = host_rdata;
+    sch_cfg_err[14]           = host_err;
+    sch_gate_change[14]       = host_change;
+    sch_gate_error[14]        = host_error;
+    sch_overrun[14]           = host_ovr || host_poke;
   end
 
   // Register access
@@ -865,6 +934,68 @@ module tb_gate;
     $display("TX_OVERRUN counted for a gate closed by a swap");
   endtask
 
+  // The host port counts no TX_OVERRUN. Class 0 is closed for 9 us and open for 1 us of a 10 us
+  // cycle, and a 1,518-byte frame waiting in it is taken in the open window. Its extraction keeps
+  // the reader busy across the close. A pulse on the region block's host input counts nothing
+  // either.
+  task automatic test_host_overrun();
+    longint base = now_ns() + 5_000;
+    int count_old = mib_count[14];
+    int pulses = 0;
+    bit taken = 0;
+    wr(14, ADMIN_SEC_HI, 32'(base / NS_PER_SEC >> 32));
+    wr(14, ADMIN_SEC_LO, 32'(base / NS_PER_SEC));
+    wr(14, ADMIN_NS, 32'(base % NS_PER_SEC));
+    wr(14, ADMIN_CYCLE, 32'd10_000);
+    wr(14, ADMIN_EXT, 32'd1000);
+    wr(14, ADMIN_LEN, 32'd2);
+    wr(14, LIST_INDEX, 32'd0);
+    wr(14, LIST_GATES, 32'h0000_00FE);
+    wr(14, LIST_INTERVAL, 32'd9_000);
+    wr(14, LIST_CMD, 32'd2);
+    wr(14, LIST_INDEX, 32'd1);
+    wr(14, LIST_GATES, 32'h0000_00FF);
+    wr(14, LIST_INTERVAL, 32'd1_000);
+    wr(14, LIST_CMD, 32'd2);
+    wr(14, GATE_CMD, 32'd1);
+    wait_ns(base - now_ns() + 2_000);
+    host_queued = 8'h01;
+    host_ready  = 1'b1;
+    fork
+      begin
+        while (now_ns() < base + 14_000) begin
+          @(posedge clk);
+          if (host_ovr) pulses++;
+        end
+      end
+      begin
+        while (!taken) begin
+          @(posedge clk);
+          if (host_exp_valid && host_ready) begin
+            taken = 1;
+            if (now_ns() < base + 9_000 || now_ns() > base + 10_000)
+              fail($sformatf("host frame taken %0d ns into its cycle", now_ns() - base));
+          end
+        end
+        @(negedge clk);
+        host_ready  = 1'b0;
+        host_queued = 8'h00;
+        host_busy   = 1'b1;
+        wait_ns(base + 12_000 - now_ns());
+        host_busy = 1'b0;
+      end
+    join
+    if (pulses != 0) fail($sformatf("host scheduler raised overrun %0d times", pulses));
+    @(negedge clk);
+    host_poke = 1'b1;
+    @(negedge clk);
+    host_poke = 1'b0;
+    repeat (40) @(negedge clk);
+    if (mib_count[14] != count_old)
+      fail($sformatf("TX_OVERRUN counted %0d times on the host port", mib_count[14] - count_old));
+    $display("host port: frame busy across its gate's close, no TX_OVERRUN");
+  endtask
+
   // hold at swaps: released unless the new list starts with SetAndHoldMAC
   task automatic test_hold_swaps();
     gcl_list_t l;
@@ -1425,6 +1556,7 @@ module tb_gate;
     test_express_wait();
     test_pre_close_hold();
     test_overrun();
+    test_host_overrun();
     test_hold_swaps();
     test_registers();
     test_shaper();
