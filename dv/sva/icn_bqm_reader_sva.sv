@@ -39,7 +39,8 @@ module icn_bqm_reader_sva (
     input wire        link_wait,
     input wire        word_room,
     input wire        rt_push,
-    input wire        rt_room
+    input wire        rt_room,
+    input wire        busy
 );
 
   // Inputs from the buffer manager
@@ -147,6 +148,13 @@ module icn_bqm_reader_sva (
   a_rtag_room :
   assert property (@(posedge clk) disable iff (!rst_n) rt_push |-> rt_room);
 
+  // The scheduler keeps a class off the other path while this reader is busy, so busy must cover
+  // a frame from the cycle after its take to its last byte.
+  a_busy_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) sel_valid && sel_ready |=> busy);
+  a_busy_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_valid || tx_in_frame_q |-> busy);
+
 endmodule
 
 bind icn_bqm_reader icn_bqm_reader_sva u_sva (
@@ -188,7 +196,8 @@ bind icn_bqm_reader icn_bqm_reader_sva u_sva (
     .link_wait  (rd_link_wait_q),
     .word_room  (rd_word_count != 2'd2),
     .rt_push    (rd_frame_valid && rd_frame_ready),
-    .rt_room    (rd_rt_room)
+    .rt_room    (rd_rt_room),
+    .busy       (busy)
 );
 
 // Test plan cover points
