@@ -1178,6 +1178,30 @@ leaves reset until both have. A MAC whose receive FIFO goes into reset in mid-fr
 frame with ``ICN_RSN_RX_RESET``. A transmit FIFO in reset makes the port down, which flushes its
 queues.
 
+Transmit release
+~~~~~~~~~~~~~~~~
+
+A line port has two views of being down. ``tx_down`` holds the FCS generators and the merge
+sublayer, and ``sts_port_down`` goes to the queue flush, the scheduler and ``PORT_STATUS``. Both
+are high while the transmit side is cut off or disabled, while its FIFO is in reset and, on a
+spur, while the watchdog drains and flushes the FIFO after a cut-off. ``icn_tx_release`` opens a
+window in which the port reads up before that work is done:
+
+* When a transmit reset ends, both views fall two core cycles after the release reaches the
+  core. The FIFO still needs about eight line clocks for its handshake, and a frame taken in
+  that time waits in the codec, which starts nothing while the FIFO is in reset.
+* When ``PORT_REENABLE`` lifts a spur's cut-off while the watchdog is still busy, only
+  ``sts_port_down`` falls. The codec cannot hold a frame here, because during the drain the FIFO
+  is not in reset and anything written would be flushed. So ``sts_tx_open`` stays low and frames
+  forwarded in the window wait in their queues, while a frame offered anyway is held at the
+  intake with its first beat not taken. The rest of a frame that was already being dropped still
+  passes and is dropped. ``PORT_STATUS`` bit 3 stays set while the flush holds the FIFO in reset.
+
+The handshake needs the line clock, so a window lasts at most 64 nominal line clocks (10,240
+core cycles on a spur, 205 on a trunk). If the FIFO or the flush is not done by then, for
+example because the PHY has stopped its clock, the port reads down again until it is, and a
+frame waiting in the port is dropped as ``PORT_DOWN``.
+
 FIFO reset handshake
 ~~~~~~~~~~~~~~~~~~~~
 

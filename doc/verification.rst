@@ -208,7 +208,10 @@ Test                 What it checks
                      more than 4 cycles at its reader. The shaper window is checked against the
                      pins as in ``unit-spur_mac``, with no window for verify and respond
 ``unit-spur_mac``    the spur port with the merge sublayer disabled: codec, FCS, guards, resets,
-                     a transmit reset released while the transmit clock is stopped, and the
+                     a transmit reset released while the transmit clock is stopped, a transmit
+                     re-enable while the watchdog still drains and flushes (a frame offered then
+                     waits and goes out whole) and while a stall flush waits for a stopped clock
+                     (the port reads up for 10,240 cycles, then drops the frame), and the
                      shaper window of every burst (``sts_tx_active`` from the first preamble lane
                      to the last FCS lane on the pins, at most 15 ns late at either end and
                      within 5 ns of the burst's length), after an idle line and back to back;

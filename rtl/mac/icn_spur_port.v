@@ -340,6 +340,34 @@ module icn_spur_port #(
   wire             tx_down = tx_cut || tx_wd_busy || (txf_wr_in_reset && !tx_recover) ||
       !cfg_tx_enable;
 
+  // Re-enabled while the watchdog flush still runs. The queues see the port up, so frames
+  // forwarded now are kept, but the intake and the merge sublayer stay down until the flush
+  // ends, and a new frame waits at the intake instead of reaching the codec.
+  wire             tx_settle = tx_recover && tx_wd_busy && !tx_cut && cfg_tx_enable;
+  wire             tx_port_down = tx_cut || ((tx_wd_busy || txf_wr_in_reset) && !tx_recover) ||
+      !cfg_tx_enable;
+
+  // intake gate, which lets the rest of a frame already started pass to be dropped
+  reg              tx_mid_q;
+  reg              ptx_mid_q;
+  wire             tx_gate = tx_settle && !tx_mid_q;
+  wire             ptx_gate = tx_settle && !ptx_mid_q;
+  wire             tx_gen_ready;
+  wire             ptx_gen_ready;
+
+  assign tx_ready  = tx_gen_ready && !tx_gate;
+  assign ptx_ready = ptx_gen_ready && !ptx_gate;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      tx_mid_q  <= 1'b0;
+      ptx_mid_q <= 1'b0;
+    end else begin
+      if (tx_valid && tx_ready) tx_mid_q <= !tx_last;
+      if (ptx_valid && ptx_ready) ptx_mid_q <= !ptx_last;
+    end
+  end
+
   // eMAC and pMAC intakes
   wire             txg_valid;
   wire             txg_ready;
@@ -353,8 +381,8 @@ module icn_spur_port #(
       .rst_n     (rst_core_n),
       .init_done (init_done),
       .port_down (tx_down),
-      .tx_valid  (tx_valid),
-      .tx_ready  (tx_ready),
+      .tx_valid  (tx_valid && !tx_gate),
+      .tx_ready  (tx_gen_ready),
       .tx_data   (tx_data),
       .tx_first  (tx_first),
       .tx_last   (tx_last),
@@ -379,8 +407,8 @@ module icn_spur_port #(
       .rst_n     (rst_core_n),
       .init_done (init_done),
       .port_down (tx_down),
-      .tx_valid  (ptx_valid),
-      .tx_ready  (ptx_ready),
+      .tx_valid  (ptx_valid && !ptx_gate),
+      .tx_ready  (ptx_gen_ready),
       .tx_data   (ptx_data),
       .tx_first  (ptx_first),
       .tx_last   (ptx_last),
@@ -611,7 +639,8 @@ module icn_spur_port #(
       .underrun     (mii_underrun)
   );
 
-  // Line reset release. The scheduler still sees the port closed until the FIFO runs.
+  // Line reset release and re-enable in a flush. The scheduler still sees the port closed
+  // until the FIFO runs.
   icn_tx_release #(
       .RECOVER_CYCLES(10240)
   ) u_tx_release (
@@ -620,12 +649,14 @@ module icn_spur_port #(
       .init_done    (init_done),
       .rst_tx_n     (rst_tx_n),
       .fifo_in_reset(txf_wr_in_reset),
+      .flush_busy   (tx_wd_busy),
+      .reenable     (ev_tx_reenable),
       .recover      (tx_recover)
   );
 
   assign sts_tx_cut      = tx_cut;
-  assign sts_tx_in_reset = txf_wr_in_reset && !tx_recover;
-  assign sts_port_down   = tx_down;
+  assign sts_tx_in_reset = txf_wr_in_reset && (!tx_recover || tx_wd_busy);
+  assign sts_port_down   = tx_port_down;
 
   // Open to the next choice
   reg tx_open_q;
@@ -636,7 +667,7 @@ module icn_spur_port #(
       tx_open_q  <= 1'b0;
       ptx_open_q <= 1'b0;
     end else begin
-      tx_open_q  <= mm_tx_open && !txf_wr_in_reset;
+      tx_open_q  <= mm_tx_open && !txf_wr_in_reset && !tx_wd_busy;
       ptx_open_q <= mm_ptx_open && !tx_down;
     end
   end

@@ -555,7 +555,8 @@ module icn_trunk_port #(
       .underrun     (gmii_underrun)
   );
 
-  // Line reset release, as on a spur. The scheduler sees the port closed until the FIFO runs.
+  // Line reset release, as on a spur but without a watchdog. The scheduler sees the port closed
+  // until the FIFO runs.
   icn_tx_release #(
       .RECOVER_CYCLES(205)
   ) u_tx_release (
@@ -564,6 +565,8 @@ module icn_trunk_port #(
       .init_done    (init_done),
       .rst_tx_n     (rst_tx_n),
       .fifo_in_reset(txf_wr_in_reset),
+      .flush_busy   (1'b0),
+      .reenable     (1'b0),
       .recover      (tx_recover)
   );
 

@@ -1,9 +1,10 @@
-// Transmit reset release of one line port.
+// Transmit release window of one line port.
 // The FIFO handshake after a transmit reset takes about eight line clocks, so we show the port
 // up and out of reset two core cycles after the release reaches the core, and a frame queued
 // from then on waits in the intake. A reset too short for the core to see keeps the port down
-// for its whole episode. The handshake needs the line clock, so the port reads up for at most
-// RECOVER_CYCLES core cycles and then reads down again until the FIFO has left its reset.
+// for its whole episode. A re-enable that lifts a spur's cut-off while its watchdog flush still
+// runs opens the same window. The handshake needs the line clock, so the port reads up for at
+// most RECOVER_CYCLES core cycles and then reads down again until the FIFO and the flush are done.
 
 module icn_tx_release #(
     parameter integer RECOVER_CYCLES = 205
@@ -13,6 +14,8 @@ module icn_tx_release #(
     input  wire init_done,
     input  wire rst_tx_n,
     input  wire fifo_in_reset,
+    input  wire flush_busy,
+    input  wire reenable,
     output wire recover
 );
 
@@ -32,6 +35,8 @@ module icn_tx_release #(
   );
 
   wire window_open = (window_q != {WIN_W{1'b0}});
+  wire window_start = !line_rst_n_q || reenable;
+  wire settling = fifo_in_reset || flush_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -40,11 +45,11 @@ module icn_tx_release #(
       window_q     <= {WIN_W{1'b0}};
     end else begin
       line_rst_n_q <= line_rst_n_sync;
-      recover_q    <= init_done && fifo_in_reset && line_rst_n_sync &&
-          ((recover_q && window_open) || !line_rst_n_q);
+      recover_q    <= init_done && settling && line_rst_n_sync &&
+          ((recover_q && window_open) || window_start);
 
       // recover window
-      if (!line_rst_n_q) window_q <= WIN_LOAD;
+      if (window_start) window_q <= WIN_LOAD;
       else if (recover_q && window_open) window_q <= window_q - 1'b1;
     end
   end

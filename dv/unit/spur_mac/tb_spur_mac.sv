@@ -1324,6 +1324,91 @@ module tb_spur_mac;
     mib_count_check(MIB_TX_REENABLE, "re-enable while not cut off");
     tx_send(good_frame(64), 1'b0, "after an ignored re-enable");
 
+    // Re-enabled at the byte-limit cut, while the drain and flush still run. The port reads
+    // up at once, the rest of the cut frame is still dropped, and a frame offered then waits
+    // at the intake for the flush and goes out whole.
+    cfg_tx_max_bytes = 16'd71;
+    f = good_frame(100);
+    follow = good_frame(64);
+    tx_drive_done = 1'b0;
+    fork
+      begin
+        tx_drive(f, 1'b0);
+        tx_drive_done = 1'b1;
+      end
+      tx_expect(f, T_ERROR, "byte limit, re-enabled in the flush");
+      begin
+        while (!sts_tx_cut) @(posedge clk_core);
+        cfg_tx_max_bytes = 16'h0640;
+        pulse_tx_reenable();
+        if (!dut.tx_wd_busy) fail("re-enable in the flush: the flush had ended");
+        core_cycles(2);
+        if (sts_port_down || sts_tx_cut) fail("re-enable in the flush: port still down");
+        wait (tx_drive_done);
+        if (!dut.tx_wd_busy) fail("re-enable in the flush: the flush ended before the offer");
+        tx_drive(follow, 1'b0);
+      end
+    join
+    mib_expect(MIB_TX_CUTOFF);
+    mib_expect(MIB_PORT_DOWN);
+    mib_expect(MIB_TX_REENABLE);
+    tx_expect(follow, T_EXACT, "frame offered in the flush after a re-enable");
+    mib_expect(MIB_TX_FRAMES, follow.size());
+    mib_count_check(MIB_PORT_DOWN, "re-enable in the flush");
+    mib_count_check(MIB_TX_FRAMES, "re-enable in the flush");
+
+    // Re-enabled while a stall flush waits for a stopped transmit clock. The port reads up for
+    // the recover window of 10,240 core cycles and then down until the clock is back, so a
+    // frame offered in the window is dropped as PORT_DOWN.
+    f = good_frame(200);
+    fork
+      tx_drive(f, 1'b0);
+      begin
+        while (!mii_tx_en) @(negedge mii_tx_clk);
+        repeat (120) @(negedge mii_tx_clk);
+        tx_clk_run = 1'b0;
+      end
+    join
+    for (int i = 0; i < 20000 && !sts_tx_cut; i++) core_cycles(1);
+    if (!sts_tx_cut) fail("stopped clock: stall did not cut transmit off");
+    core_cycles(4);
+    if (mii_tx_en) fail("stopped clock: tx_en still high after the stall cut-off");
+    tx_quiet = 1'b1;
+    mib_expect(MIB_TX_CUTOFF);
+    mib_expect(MIB_PORT_DOWN);
+    core_cycles(100);
+    pulse_tx_reenable();
+    mib_expect(MIB_TX_REENABLE);
+    released = $realtime;
+    core_cycles(2);
+    if (sts_port_down) fail("stopped clock: port not up after a re-enable in the flush");
+    follow = good_frame(64);
+    tx_drive_done = 1'b0;
+    fork
+      begin
+        tx_drive(follow, 1'b0);
+        tx_drive_done = 1'b1;
+      end
+    join_none
+    for (int i = 0; i < 20000 && !sts_port_down; i++) @(posedge clk_core);
+    if (!sts_port_down) fail("stopped clock: port still up 50 us after a re-enable in the flush");
+    $display("re-enable in a stalled flush: port up for %0.1f ns", $realtime - released);
+    if ($realtime - released < 25000.0 || $realtime - released > 26000.0)
+      fail("stopped clock: recover window after a re-enable not 10,240 core cycles");
+    mib_expect(MIB_PORT_DOWN);
+    wait (tx_drive_done);
+    mib_count_check(MIB_PORT_DOWN, "frame offered after a re-enable with the clock stopped");
+    tx_clk_run = 1'b1;
+    for (int i = 0; i < 8000 && sts_port_down; i++) @(posedge clk_core);
+    if (sts_port_down) fail("stopped clock: port still down after the clock came back");
+    #(20000);
+    tx_quiet = 1'b0;
+    tx_expect(f, T_TRUNC, "frame stalled before a re-enable");
+    tx_expect_none("after a re-enable with the clock stopped");
+    tx_send(good_frame(64), 1'b0, "after a re-enable with the clock stopped");
+    mib_count_check(MIB_PORT_DOWN, "re-enable with the clock stopped");
+    mib_count_check(MIB_TX_FRAMES, "re-enable with the clock stopped");
+
     // Transmit reset in mid-frame
     f   = good_frame(300);
     saw = 1'b0;
