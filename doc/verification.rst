@@ -296,7 +296,13 @@ descriptors, and ``unit-qci`` and ``unit-meter`` with 8 stream gates (and, in a 
 ``unit-qci``, with 4). The Qci bench folds the gate numbers of its full-size tests onto the
 gates it has and checks the refusal of a gate number past the table in ``GATE_SELECT`` and
 ``FILTER_CTRL``. These runs passed on seed 1 together with the full-size runs, and they are not
-part of ``make test``.
+part of ``make test``. The Qci bench also takes the meter count (8). It folds meter 10 of its
+full-size tests onto the meters it has, checks the refusal of a meter number past the table in
+``METER_SELECT`` and ``FILTER_CTRL``, and expects the sweep to issue nothing on the steps past
+the last meter, so its bound checker runs at 8 meters. It declares no filter count, because its
+cases use filters up to 71 in a priority order that folding would break, so it keeps 128 filters
+at every ``UNIT_SIZE``. The smaller filter table runs in the layout build of ``tb_top`` instead
+(see "Layout build").
 
 Requests on one nibble
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -2153,9 +2159,9 @@ Checkers and models
 * Several bound-checker properties restate the RTL they check and cannot fail. They are
   ``a_frame_slot``, ``a_bg_slot``, ``a_no_entry_in_hold``, ``a_frames_after_init``,
   ``a_write_stage2``, ``a_hold_frame`` and ``a_result`` in the FRER checker, ``a_take_slot``,
-  ``a_frame_slot``, ``a_sw_slot``, ``a_bg_slot``, ``a_bg_every_round``, ``a_refresh_sweep``,
-  ``a_read_priority`` and ``a_step_stops`` in the Qci checkers, ``a_latency`` and ``a_cfg_ack`` in
-  the stream identification checker, and ``a_pre_no_hold`` and ``a_pre_elig_only_active`` in the
+  ``a_frame_slot``, ``a_sw_slot``, ``a_bg_slot``, ``a_bg_every_round``, ``a_bg_idle_step``,
+  ``a_refresh_sweep``, ``a_read_priority`` and ``a_step_stops`` in the Qci checkers,
+  ``a_latency`` and ``a_cfg_ack`` in the stream identification checker, and ``a_pre_no_hold`` and ``a_pre_elig_only_active`` in the
   scheduler checker. The two priority trees are checked against a lowest-hit reference and every
   recovered frame must fall in exactly one recovery case, but the history and ``RecovSeqNum``
   updates and the order of the Qci checks rely on the unit and top-level tests alone.

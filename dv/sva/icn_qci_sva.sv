@@ -1,7 +1,9 @@
 // Bound checkers of the Qci pipeline: slots, the meter interlock, refreshes that never wait,
 // one result per frame in order, and the counter and register paths
 
-module icn_qci_sva (
+module icn_qci_sva #(
+    parameter int METERS = 64
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        init_done,
@@ -51,9 +53,15 @@ module icn_qci_sva (
   a_bg_slot :
   assert property (op_valid && (op_kind == INIT || op_kind == REFRESH) |-> slot == 2'd3);
 
-  // The background slot is never lost, so every meter is refreshed every 64 rounds
+  // The background slot is never lost, so every meter is refreshed every 64 rounds. The sweep
+  // keeps 64 steps with fewer meters, and a step past the last meter issues nothing.
+  wire bg_meter = !walk_done || (int'(sweep_meter) < METERS);
+
   a_bg_every_round :
-  assert property (slot == 2'd3 |-> op_valid && (op_kind == (walk_done ? REFRESH : INIT)));
+  assert property (slot == 2'd3 && bg_meter |->
+                   op_valid && (op_kind == (walk_done ? REFRESH : INIT)));
+  a_bg_idle_step :
+  assert property (slot == 2'd3 && !bg_meter |-> !op_valid);
   a_refresh_sweep :
   assert property (op_valid && op_kind == REFRESH |-> op_meter == sweep_meter);
 
@@ -114,7 +122,9 @@ module icn_qci_sva (
 
 endmodule
 
-bind icn_qci icn_qci_sva u_qci_sva (
+bind icn_qci icn_qci_sva #(
+    .METERS(METERS)
+) u_qci_sva (
     .clk         (clk),
     .rst_n       (rst_n),
     .init_done   (init_done),

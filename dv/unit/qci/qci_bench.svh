@@ -4,7 +4,7 @@
 
 localparam int NF = 128;
 localparam int NG = QCI_GATES;
-localparam int NM = 64;
+localparam int NM = QCI_METERS;
 localparam int LAG_CYCLES = 48;
 
 localparam int OP_FRAME = 0;
@@ -105,7 +105,8 @@ wire cfg_err;
 wire init_done;
 
 icn_qci #(
-    .GATES(NG)
+    .GATES (NG),
+    .METERS(NM)
 ) dut (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -445,9 +446,10 @@ always @(posedge clk) begin
           init_ops++;
         end
         OP_REFRESH: begin
+          // with fewer than 64 meters the sweep steps past the last one issue nothing
           if (last_refresh_op >= 0) begin
-            check(cycle - last_refresh_op == 4, $sformatf("refresh %0d cycles after the last",
-                                                           cycle - last_refresh_op));
+            check(cycle - last_refresh_op == ((meter == 0) ? 4 * (65 - NM) : 4), $sformatf(
+                  "refresh %0d cycles after the last", cycle - last_refresh_op));
             check(meter == (last_refresh_meter + 1) % NM, "refresh out of sweep order");
           end
           if (last_refresh_cycle[meter] >= 0)

@@ -5,7 +5,8 @@
 `timescale 1ns / 1ps
 
 module tb_qci #(
-    parameter int QCI_GATES = 16
+    parameter int QCI_GATES  = 16,
+    parameter int QCI_METERS = 64
 );
 
   `include "qci_model.svh"
@@ -32,6 +33,11 @@ module tb_qci #(
 
   function automatic int gt_admin(input int g);
     return (g < NG) ? g : 1 + (g - 1) % (NG - 1);
+  endfunction
+
+  // Meter m of the full-size tests, folded the same way
+  function automatic int mt(input int m);
+    return m % NM;
   endfunction
 
   task automatic wait_until(input longint t);
@@ -117,12 +123,25 @@ module tb_qci #(
       rd_check(A_FCTRL, (NG - 1) << 16);
       wr(A_FCTRL, 0);
     end
-    wr(A_MSEL, 32'hFFFF_FFFF);
-    rd_check(A_MSEL, 32'h3F);
+    wr(A_MSEL, 0);
+    wr(A_MSEL, 32'hFFFF_FFFF, NM < 64);
+    rd_check(A_MSEL, NM < 64 ? 0 : 32'h3F);
+    if (NM < 64) begin
+      // a meter past the table is refused in the select and in a filter
+      wr(A_MSEL, NM, 1);
+      rd_check(A_MSEL, 0);
+      wr(A_MSEL, NM - 1);
+      rd_check(A_MSEL, NM - 1);
+      wr(A_FCTRL, NM << 24, 1);
+      rd_check(A_FCTRL, 0);
+      wr(A_FCTRL, (NM - 1) << 24);
+      rd_check(A_FCTRL, (NM - 1) << 24);
+      wr(A_FCTRL, 0);
+    end
     wr(A_FKEY, 32'hFFFF_FFFF);
     rd_check(A_FKEY, 32'h000F_FF01);
-    wr(A_FCTRL, 32'hFFFF_FFFF, NG < 16);
-    rd_check(A_FCTRL, NG < 16 ? 0 : 32'hFF0F_07FF);
+    wr(A_FCTRL, 32'hFFFF_FFFF, NG < 16 || NM < 64);
+    rd_check(A_FCTRL, (NG < 16 || NM < 64) ? 0 : 32'hFF0F_07FF);
     wr(A_GCTRL, 32'hFFFF_FFFF);
     rd_check(A_GCTRL, 32'h0000_03F1);
     wr(A_ABASE_HI, 32'hFFFF_FFFF);
@@ -211,7 +230,7 @@ module tb_qci #(
     set_gate_ctrl(gt_admin(3), 1, 0, 0, 0, 0);
     expect_one(1, 52, 0, 64, RSN_OK);
     // meter that was never set up
-    set_filter(53, 1, 53, 0, 0, 1, 0, gt_admin(3), 10, 1, 0);
+    set_filter(53, 1, 53, 0, 0, 1, 0, gt_admin(3), mt(10), 1, 0);
     expect_one(1, 53, 0, 64, RSN_METER_RED);
     // closed due to invalid rx, latched until cleared
     set_filter(55, 1, 55, 0, 0, 1, 0, gt_admin(4), 0, 0, 0);
