@@ -47,7 +47,9 @@ descriptor count in ``FREE_DESC`` (Buffer and queues).
 
 Port numbers never change with the configuration: spurs are 0 to 11, trunks 12 and 13, the host
 port 14. A port that is not present has no logic, is never a VLAN member in effect, and reads as
-down. Port masks are 15 bits wide, bit ``p`` for port ``p``.
+down. Its ``PORT_STATUS`` reads receive and transmit in reset (bits 2 and 3), while its
+``PORT_CTRL`` keeps the value written and has no effect. Port masks are 15 bits wide, bit ``p``
+for port ``p``.
 
 Ports
 -----

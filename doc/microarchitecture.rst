@@ -115,7 +115,8 @@ outstanding unless stated otherwise. Buffer reads are the exception: their data 
 
 Flattened port arrays put port ``p`` at bits ``[W*p +: W]``. Port numbers are fixed: spurs are
 0 to 11, trunks 12 and 13, the host port 14. A configuration with fewer ports leaves the
-missing numbers without logic and reports them as down.
+missing numbers without logic and reports them as down, with both directions in reset in
+``PORT_STATUS``.
 
 Receive stream
 --------------

@@ -6421,9 +6421,10 @@ int icn_model_reg_read(int addr, int data, int pslverr, long long t_ps)
             }
             break;
         case 0x0c:
+            /* an absent port reads receive and transmit in reset */
             if (!is_present(p)) {
-                want = 3;
-                mask = 3;
+                want = 0xc;
+                mask = 0xf;
             }
             break;
         }

@@ -541,10 +541,11 @@ module icn_switch #(
         assign frag_end[p]                            = 1'b0;
         assign frag_final[p]                          = 1'b0;
         assign frag_status[5*p+:5]                    = 5'd0;
+        // an absent port reads as held in reset
         assign port_rx_cut[p]                         = 1'b0;
         assign port_tx_cut[p]                         = 1'b0;
-        assign port_rx_in_reset[p]                    = 1'b0;
-        assign port_tx_in_reset[p]                    = 1'b0;
+        assign port_rx_in_reset[p]                    = 1'b1;
+        assign port_tx_in_reset[p]                    = 1'b1;
         assign port_down[p]                           = 1'b1;
         assign port_tx_open[p]                        = 1'b0;
         assign port_ptx_open[p]                       = 1'b0;
@@ -684,8 +685,9 @@ module icn_switch #(
         assign frag_end[TP]                            = 1'b0;
         assign frag_final[TP]                          = 1'b0;
         assign frag_status[5*TP+:5]                    = 5'd0;
-        assign port_rx_in_reset[TP]                    = 1'b0;
-        assign port_tx_in_reset[TP]                    = 1'b0;
+        // an absent port reads as held in reset
+        assign port_rx_in_reset[TP]                    = 1'b1;
+        assign port_tx_in_reset[TP]                    = 1'b1;
         assign port_down[TP]                           = 1'b1;
         assign port_tx_open[TP]                        = 1'b0;
         assign port_ptx_open[TP]                       = 1'b0;
