@@ -676,6 +676,12 @@ Test                         What it checks
                              (spurs 0 to 3 on the small build, where the test runs).
                              Every delivered frame is scored, every counter word of every port must have one model
                              value and match it, and the congestion drops must read 0
+``top-absent_ports``         on the layout build, ``PORT_CTRL`` (3 as written at reset) and ``PORT_STATUS`` (``0xC``,
+                             both directions in reset) of every absent port and 0 for the present ones after the walk;
+                             a frame from trunk 12 to each spur and back, and three 100-byte frames through filter 31 and
+                             meter 7 of 250 bytes, of which the third is red, with the filter's counters
+``top-absent_flood``         on the layout build, a broadcast from trunk 12 that must reach spurs 0 to 3 and count no
+                             ``PORT_DOWN`` at an absent port
 ===========================  ==========================================================================================
 
 ``top-frer_replication_1`` measures the replication target in ``make test``. A part covers the
@@ -765,7 +771,7 @@ Run time
 ~~~~~~~~
 
 ``tb_top`` is built once per build folder for each size that a listed test needs (see "Small
-build" below), and ``make test`` then runs ``JOBS`` tests side by side,
+build" and "Layout build" below), and ``make test`` then runs ``JOBS`` tests side by side,
 the top-level tests first and the longest of them first, each with a wall-clock limit of 60
 minutes. ``dv/scripts/run_tests.sh`` times every test with GNU time, the build of a unit
 testbench included, and ``make test`` prints the sum and leaves the list in
@@ -1062,6 +1068,40 @@ where all three fail, ``top-tx_reenable`` simulated 0.54 ms in 43 s of CPU time,
 average of about 15. The 200 us that ``top-tx_reenable`` waits for its lost frame goes once the
 fault is fixed.
 
+Layout build
+~~~~~~~~~~~~
+
+The layout build of ``tb_top`` has the ports and table sizes of ``syn/layout_params``: spurs 0
+to 3, trunk 12, 512 cells and descriptors, 256 FDB entries, 16 stream identification entries,
+32 filters, 8 gates, 8 meters and 64 FRER functions. ``make build-top-layout`` reads the file
+as lint does and builds into its own folder. The port counts go to the testbench as
+``+define+TB_SPURS`` and ``+define+TB_TRUNKS``, and the table sizes as ``-G`` parameters of
+``tb_top``, which hands them to the switch.
+
+We need the build because the small build keeps every table at its full size, while the RTL and
+several bound checkers depend on the sizes. The Qci sweep checker, for one, must see sweep steps
+that name no meter, which only exist with fewer than 64 meters. The build is also the only
+top-level view of the trunk and spurs that the layout leaves out, whose registers must read down.
+
+The reference model is started with the port counts, but it knows only the full table sizes:
+its admission counts 1,536 cells and 2,048 descriptors, and its FDB hash has 512 buckets. Tests
+on this build therefore keep their traffic light, with no congestion and a few stations, and
+use filter, gate and meter numbers below the layout sizes.
+
+``top-absent_ports`` checks the absent ports' registers after the walk and sends scored traffic
+between trunk 12 and the spurs and through the last filter and meter, with every bound checker
+on. ``top-absent_flood`` sends one broadcast and fails today (see "Known issues"). The figures
+were measured on seed 1 with ``/usr/bin/time`` on the shared machine at a load average of 10 to
+17, the tests with their egress checks. The build ran with two compile jobs and without ccache.
+
+=================================  =========  ========  =========
+Run                                Simulated  CPU time  Wall time
+=================================  =========  ========  =========
+build of the layout ``tb_top``                326 s     6.9 min
+``top-absent_ports``               0.35 ms    25 s      26 s
+``top-absent_flood``               0.12 ms    8 s       8 s
+=================================  =========  ========  =========
+
 CPU time of a CI run
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1093,6 +1133,9 @@ of ``make formal`` when it runs out. The run therefore misses its budget of abou
 time of a whole run at eight jobs on an idle machine was not measured. What remains is mostly in
 the 17 full-size tests, the unit testbenches (two thirds of their time is builds) and the
 checkers' third of every top-level run.
+
+The layout build and its two tests came after that rehearsal and add about 6 CPU minutes (see
+"Layout build").
 
 Model checking
 --------------
@@ -1924,11 +1967,16 @@ Forwarding, buffers and streams
 * A frame of a stream adds 4 to 7 cycles to the frame-end decision stage, and a frame that waits
   for its meter holds back Qci intake for the frames behind it. The frame-end pipeline therefore
   keeps its rate of one frame every 4 cycles only on average, not for every mix of streams.
-* Table sizes below the full size are tested only by the unit testbenches at the layout sizes.
-  No top-level test runs a build with smaller tables, and the reference model knows only the
-  full size. The Qci unit test at the layout size keeps 128 filters and 64 meters, so the smaller
-  filter and meter tables with their bound checkers have only been elaborated (Verilator, with
-  32 filters, 8 gates and 8 meters), not simulated.
+* ``top-absent_flood`` fails. On the layout build (seed 1) a broadcast from trunk 12 reaches
+  spurs 0 to 3, but each absent port (spurs 4 to 11 and trunk 13) counts one ``PORT_DOWN``. An
+  absent port is never a VLAN member in effect (interface specification, "Parameters"), and the
+  reference model counts nothing there. The flood's port mask is not limited to the ports
+  present.
+* Table sizes below the full size are tested by the unit testbenches at the layout sizes and by
+  the two short tests of the layout build. The reference model knows only the full table sizes,
+  so no top-level test runs congestion, many stations or table numbers past the layout sizes
+  with the smaller tables. The Qci unit test keeps 128 filters at every size, so the 32-filter
+  table runs only in ``top-absent_ports``.
 * Stream identification entries have no ingress-port mask, and yellow frames of a meter are not
   marked with DEI.
 * Timestamps are within one core cycle with a synchronizer model whose first stage resolves late

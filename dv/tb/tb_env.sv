@@ -60,6 +60,7 @@ package tb_env_pkg;
     `include "tests_flood.svh"
     `include "tests_reasons.svh"
     `include "tests_ports.svh"
+    `include "tests_layout.svh"
 
     task run();
       fork
@@ -121,6 +122,8 @@ package tb_env_pkg;
         "preempt_order":    test_preempt_order();
         "tx_reenable":      test_tx_reenable();
         "host_controls":    test_host_controls();
+        "absent_ports":     test_absent_ports();
+        "absent_flood":     test_absent_flood();
         default: begin
           fail($sformatf("unknown test %s", test_name));
           verdict();

@@ -1,7 +1,16 @@
-// Top-level testbench for icn_switch at full size or with fewer ports
+// Top-level testbench for icn_switch at full size or with fewer ports and smaller tables
 `timescale 1ns/1ps
 
-module tb_top;
+module tb_top #(
+  parameter int BUF_CELLS   = 1536,
+  parameter int NUM_DESC    = 2048,
+  parameter int FDB_ENTRIES = 2048,
+  parameter int SID_ENTRIES = 128,
+  parameter int QCI_FILTERS = 128,
+  parameter int QCI_GATES   = 16,
+  parameter int QCI_METERS  = 64,
+  parameter int FRER_FUNCS  = 128
+);
   import tb_pkg::*;
 
   // Clocks and resets
@@ -42,8 +51,16 @@ module tb_top;
   localparam int T = PRESENT_TRUNKS;
 
   icn_switch #(
-    .NUM_SPUR (S),
-    .NUM_TRUNK(T)
+    .NUM_SPUR   (S),
+    .NUM_TRUNK  (T),
+    .BUF_CELLS  (BUF_CELLS),
+    .NUM_DESC   (NUM_DESC),
+    .FDB_ENTRIES(FDB_ENTRIES),
+    .SID_ENTRIES(SID_ENTRIES),
+    .QCI_FILTERS(QCI_FILTERS),
+    .QCI_GATES  (QCI_GATES),
+    .QCI_METERS (QCI_METERS),
+    .FRER_FUNCS (FRER_FUNCS)
   ) dut (
     .clk_core      (clk_core),
     .rst_core_n    (rst_core_n),
