@@ -6,8 +6,9 @@
 // info. Up to four frames are in flight between the post and the frame info write.
 
 module icn_hdr #(
-    parameter SID_ENTRIES = 128,
-    parameter FRER_FUNCS  = 128
+    parameter        SID_ENTRIES  = 128,
+    parameter        FRER_FUNCS   = 128,
+    parameter [14:0] PORT_PRESENT = 15'h7FFF
 ) (
     input wire clk,
     input wire rst_n,
@@ -486,7 +487,9 @@ module icn_hdr #(
 
   // Forwarding decision
   wire [3:0] hdr_f_port = hdr_vq[P_PORT_LSB+:4];
-  wire [14:0] hdr_f_members = hdr_vq[P_W+:15];
+  // An absent port is never a member in effect, whatever software wrote into the VLAN table, so
+  // a flood counts nothing there.
+  wire [14:0] hdr_f_members = hdr_vq[P_W+:15] & PORT_PRESENT;
   wire [14:0] hdr_f_untagged = hdr_vq[P_W+15+:15];
   wire hdr_f_learn_en = hdr_vq[P_W+30];
   wire [14:0] hdr_f_inport = 15'd1 << hdr_f_port;

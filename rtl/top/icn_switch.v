@@ -1296,8 +1296,9 @@ module icn_switch #(
 
   // Header pipeline
   icn_hdr #(
-      .SID_ENTRIES(SID_ENTRIES),
-      .FRER_FUNCS (FRER_FUNCS)
+      .SID_ENTRIES (SID_ENTRIES),
+      .FRER_FUNCS  (FRER_FUNCS),
+      .PORT_PRESENT(PORT_PRESENT)
   ) u_hdr (
       .clk             (clk_core),
       .rst_n           (core_rst_n),
