@@ -1322,8 +1322,10 @@ adjustment in three stages: the fraction and its carry, then three 32-bit sums o
 nanoseconds (plain, less 10^9, plus 10^9) beside the seconds moved by one in 24-bit halves, then
 a pick by the signs. The error budget is half a core cycle of synchronizer phase, the
 metastability window of the first stage and half a nanosecond of rounding, about 1.8 ns in
-all. A first stage that resolves late after a change far from its edge would add a whole cycle,
-which a real flop does not do.
+all. The pointer's path into the first stage counts as zero here, and the SDC holds it to 500 ps
+of the 0.7 ns left (synthesis and layout document, "Timing exceptions"). A first stage that
+resolves late after a change far from its edge would add a whole cycle, which a real flop does
+not do.
 
 ``icn_ts_port`` reports, per port:
 

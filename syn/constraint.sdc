@@ -165,14 +165,42 @@ if {$icn_unit} {
 }
 
 # Clock domain crossings
-# Every clock is asynchronous to every other. Data crosses only through the gray-coded
-# pointers and handshake bits of icn_cdc_fifo, each caught by an icn_sync flop chain, and
-# the FIFO storage is read only after its pointer has been synchronized.
-set clock_groups [list -group clk_core]
+# Line clocks are asynchronous to each other, and no path joins two of them.
+set line_clocks [concat {*}$line_groups]
 foreach group $line_groups {
-  lappend clock_groups -group $group
+  set others {}
+  foreach clock $line_clocks {
+    if {$clock ni $group} {
+      lappend others $clock
+    }
+  }
+  if {[llength $others] > 0} {
+    set_false_path -from [get_clocks $group] -to [get_clocks $others]
+  }
 }
-set_clock_groups -asynchronous -name line_clocks {*}$clock_groups
+
+# Crossings between a line clock and clk_core
+# They meet only in the two icn_cdc_fifo of each port and in the transmit line half's underrun
+# bit and kill. Every path between them gets one core cycle without the clock trees, so a gray
+# pointer is seen whole, a handshake word is seen mixed on one edge at most, and the storage has
+# settled before the reader's second stage shows the pointer. Hold is not checked across.
+if {[llength $line_clocks] > 0} {
+  set line [get_clocks $line_clocks]
+  set_max_delay -ignore_clock_latency -from $line -to [get_clocks clk_core] $clk_period
+  set_max_delay -ignore_clock_latency -from [get_clocks clk_core] -to $line $clk_period
+  set_false_path -hold -from $line -to [get_clocks clk_core]
+  set_false_path -hold -from [get_clocks clk_core] -to $line
+
+  # Timestamp pointers
+  # The receive write pointer and the transmit read pointer time the port's timestamps, which
+  # take their path into the first synchronizer stage as zero. They get 500 ps with the clock
+  # trees counted, out of the 0.7 ns that the timestamp budget leaves.
+  set stamp_syncs [get_cells -quiet -hierarchical \
+                     {*u_rx_fifo.u_rd_ptr_sync.* *u_tx_fifo.u_wr_ptr_sync.*}]
+  if {[llength $stamp_syncs] > 0} {
+    set_max_delay -from $line -to $stamp_syncs 500
+  }
+}
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs]

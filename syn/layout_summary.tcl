@@ -1,4 +1,5 @@
-# Routed nets and the slack of every corner, after the flow's final extraction
+# Routed nets, the slack of every corner and of the bounded clock crossings, after the flow's
+# final extraction
 
 set block [ord::get_db_block]
 set nets 0
@@ -23,5 +24,19 @@ foreach corner $::env(CORNERS) {
     [sta::worst_slack -max -corner $corner] \
     [sta::total_negative_slack -max -corner $corner] \
     [sta::worst_slack -min -corner $corner]]
+}
+
+# A unit without line clocks writes no crossing line. syn/pnr_report.py checks that each unit
+# with clock-crossing FIFOs wrote every group.
+source [file join [file dirname [info script]] crossings.tcl]
+set groups [crossing_groups]
+foreach corner $::env(CORNERS) {
+  foreach {name pairs} $groups {
+    lassign [crossing_slack $pairs $corner] ends unbounded worst
+    if {$ends > 0} {
+      puts $out [format "crossing %s %s ends %d unbounded %d ws %.1f" $corner $name $ends \
+                   $unbounded $worst]
+    }
+  }
 }
 close $out

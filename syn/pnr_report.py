@@ -7,9 +7,29 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
+CROSSING_GROUPS = ("rx_stamp_pointer", "tx_stamp_pointer", "rx_read_pointer", "tx_write_pointer",
+                   "handshake", "rx_storage", "tx_storage", "all")
 
 
-def figures(run):
+def fifo_units(build):
+    """Units whose module instantiates icn_cdc_fifo, from the copy of the tree the layout used"""
+    modules = set()
+    for path in (build / "src" / "rtl").rglob("*.v"):
+        text = path.read_text()
+        for match in re.finditer(r"^module\s+(\w+)(.*?)^endmodule", text, re.M | re.S):
+            if re.search(r"^\s*icn_cdc_fifo\b", match[2], re.M):
+                modules.add(match[1])
+    units = set()
+    for line in (build / "src" / "syn" / "layout_units").read_text().splitlines():
+        fields = line.split("#")[0].split()
+        if len(fields) >= 2 and fields[1] in modules:
+            units.add(fields[0])
+    if not units:
+        raise ValueError("no unit of syn/layout_units holds an icn_cdc_fifo")
+    return units
+
+
+def figures(run, crossings):
     base = Path(run)
     logs = next(base.glob("logs/asap7/*/base"))
     reports = next(base.glob("reports/asap7/*/base"))
@@ -29,15 +49,26 @@ def figures(run):
     if not match:
         raise ValueError(f"cannot parse '{lines[0]}'")
     row["nets"], row["routed"] = int(match[1]), int(match[2])
+    row["crossing"] = {}
     for line in lines[1:]:
         match = re.fullmatch(
             r"corner (\w+) setup_ws (-?[\d.]+) setup_tns (-?[\d.]+) hold_ws (-?[\d.]+)", line)
+        if match:
+            row[match[1]] = tuple(float(value) for value in match.group(2, 3, 4))
+            continue
+        match = re.fullmatch(r"crossing (\w+) (\w+) ends (\d+) unbounded (\d+) ws (-?[\d.]+)", line)
         if not match:
             raise ValueError(f"cannot parse '{line}'")
-        row[match[1]] = tuple(float(value) for value in match.group(2, 3, 4))
+        if int(match[4]):
+            raise ValueError(f"{match[4]} paths of {match[2]} at {match[1]} miss their bound")
+        row["crossing"][match[1], match[2]] = float(match[5])
     for corner in CORNERS:
         if corner not in row:
             raise ValueError(f"no figures for corner {corner}")
+        if crossings:
+            missing = [group for group in CROSSING_GROUPS if (corner, group) not in row["crossing"]]
+            if missing:
+                raise ValueError(f"no crossing slack at {corner} for {' '.join(missing)}")
     return row
 
 
@@ -45,21 +76,30 @@ def main():
     build = Path(sys.argv[1])
     print(f"{'unit':<12} {'cells':>7} {'macros':>6} {'area um2':>9} {'util %':>6} "
           f"{'nets':>7} {'routed':>7} {'DRC':>4}  "
-          + "  ".join(f"{c} setup ws/tns, hold ws (ps)" for c in CORNERS))
+          + "  ".join(f"{c} setup ws/tns, hold ws, crossing ws (ps)" for c in CORNERS))
+    try:
+        with_fifos = fifo_units(build)
+    except (OSError, ValueError) as error:
+        print(f"cannot tell the units with clock-crossing FIFOs: {type(error).__name__} {error}")
+        sys.exit(1)
     clean = True
     for unit in sys.argv[2:]:
         try:
-            row = figures(build / unit)
+            row = figures(build / unit, unit in with_fifos)
         except (OSError, StopIteration, KeyError, ValueError, IndexError) as error:
             print(f"{unit:<12} no result: {type(error).__name__} {error}")
             clean = False
             continue
-        slacks = "  ".join(f"{row[c][0]:9.1f} {row[c][1]:10.1f} {row[c][2]:7.1f}"
+        crossing = {c: min((ws for (corner, _), ws in row["crossing"].items() if corner == c),
+                           default=None) for c in CORNERS}
+        slacks = "  ".join(f"{row[c][0]:9.1f} {row[c][1]:10.1f} {row[c][2]:7.1f} "
+                           + (f"{crossing[c]:9.1f}" if crossing[c] is not None else f"{'-':>9}")
                            for c in CORNERS)
         print(f"{unit:<12} {row['cells']:7d} {row['macros']:6d} {row['area']:9.1f} "
               f"{row['util']:6.1f} {row['nets']:7d} {row['routed']:7d} {row['drc']:4d}  {slacks}")
         if row["drc"] or row["routed"] != row["nets"] or \
-                any(min(row[c][0], row[c][2]) < 0 for c in CORNERS):
+                any(min(row[c][0], row[c][2]) < 0 for c in CORNERS) or \
+                any(ws < 0 for ws in row["crossing"].values()):
             clean = False
     sys.exit(0 if clean else 1)
 

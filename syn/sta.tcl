@@ -182,6 +182,19 @@ proc clock_label {clock} {
   return [get_name $clock]
 }
 
+# Setup path ends that the clock period times. The clock crossings, which carry a max delay of
+# their own, are left to crossing_paths.txt, because the timestamp pointers' bound of 500 ps
+# would otherwise stand as the core clock's worst slack.
+proc clocked_paths {args} {
+  set ends {}
+  foreach end [find_timing_paths -path_delay max {*}$args] {
+    if {![$end is_path_delay]} {
+      lappend ends $end
+    }
+  }
+  return $ends
+}
+
 # Worst setup slack per clock
 set file [open $reports/clock_slack.txt w]
 puts $file [format "%-16s %12s %12s %10s" clock "WNS (ps)" "TNS (ps)" endpoints]
@@ -190,14 +203,15 @@ foreach clock [all_clocks] {
   lappend clock_names [get_name $clock]
 }
 foreach clock [lsort -dictionary $clock_names] {
-  set ends [find_timing_paths -path_delay max -to [get_clocks $clock] \
-              -group_path_count $violator_limit -endpoint_path_count 1 -slack_max 0]
+  set ends [clocked_paths -to [get_clocks $clock] -group_path_count $violator_limit \
+              -endpoint_path_count 1 -slack_max 0]
   set total 0.0
   foreach end $ends {
     set total [expr {$total + [get_property $end slack]}]
   }
   set worst ""
-  foreach end [find_timing_paths -path_delay max -to [get_clocks $clock] -group_path_count 1] {
+  foreach end [clocked_paths -to [get_clocks $clock] -group_path_count 1000 \
+                 -endpoint_path_count 1] {
     set slack [get_property $end slack]
     if {$worst eq "" || $slack < $worst} {
       set worst $slack
@@ -222,8 +236,7 @@ proc register_name {pin} {
   return $name
 }
 
-set candidates [find_timing_paths -path_delay max -group_path_count $violator_limit \
-                  -endpoint_path_count 1]
+set candidates [clocked_paths -group_path_count $violator_limit -endpoint_path_count 1]
 set candidates [lsort -command {apply {{a b} {
   expr {[get_property $a slack] < [get_property $b slack] ? -1 : 1}}}} $candidates]
 set ends {}
@@ -274,8 +287,7 @@ dict for {path unit_ends} $groups {
 close $file
 
 # Every failing endpoint, counted per module
-set ends [find_timing_paths -path_delay max -group_path_count $violator_limit \
-            -endpoint_path_count 1 -slack_max 0]
+set ends [clocked_paths -group_path_count $violator_limit -endpoint_path_count 1 -slack_max 0]
 set counts [dict create]
 foreach end $ends {
   set unit [unit_name [unit_path [pin_label [get_property $end endpoint]]]]
@@ -375,3 +387,24 @@ report_checks -path_delay max -group_path_count 5 -fields {fanout cap slew} \
   -digits 1 > $reports/worst_paths_full.txt
 check_setup -verbose > $reports/check_setup.txt
 report_clock_properties > $reports/clocks.txt
+
+# Bounded clock crossings
+# Every port has its two FIFOs, so a group without endpoints means that the SDC's bounds, or the
+# names they are found by, were lost.
+source [file join [file dirname [info script]] crossings.tcl]
+set groups [crossing_groups]
+set missing [expr {[llength $groups] == 0 ? "all" : ""}]
+set file [open $reports/crossing_paths.txt w]
+puts $file [format "%-18s %9s %10s %10s" group endpoints unbounded "WNS (ps)"]
+foreach {name pairs} $groups {
+  lassign [crossing_slack $pairs] ends unbounded worst
+  if {$ends == 0 || $unbounded > 0} {
+    lappend missing $name
+  }
+  puts $file [format "%-18s %9d %10d %10s" $name $ends $unbounded \
+                [expr {$ends > 0 ? [format %.1f $worst] : "-"}]]
+}
+close $file
+if {[llength $missing] > 0} {
+  error "clock-crossing bounds missing or not applied: [join $missing]"
+}

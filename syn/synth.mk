@@ -39,7 +39,7 @@ define syn_sta
 	    ICN_SDC=src/syn/constraint.sdc ICN_REPORTS=sta \
 	    $(STA) -no_splash -exit src/syn/sta.tcl > sta.log 2>&1 \
 	    || (tail -20 $(SYN_BUILD)/sta.log; exit 1)
-	@cat $(SYN_BUILD)/sta/clock_slack.txt
+	@cat $(SYN_BUILD)/sta/clock_slack.txt $(SYN_BUILD)/sta/crossing_paths.txt
 endef
 
 synth: flow-home

@@ -56,17 +56,84 @@ unconstrained output. This is expected.
 
 ## Timing exceptions
 
-There are two, and each has its reason written next to it in the SDC.
-
-Every clock is asynchronous to every other (`set_clock_groups -asynchronous`). Data crosses
-between domains only in `icn_cdc_fifo`, through gray-coded pointers and handshake bits that
-are caught by `icn_sync` flop chains, and the FIFO storage is read only after its pointer has
-been synchronized. A new crossing anywhere else is not covered by this exception and must go
-through one of these FIFOs.
+Each exception has its reason written next to it in the SDC as well.
 
 Every reset port is a false path. The ports are asynchronous and reach only the clear pins
 of `icn_reset_sync`, whose release is retimed to its own clock. The synchronized resets are
 timed as usual (recovery and removal).
+
+The line clocks are asynchronous to each other, and no path joins two of them, so every path
+from one line clock to another is a false path.
+
+A line clock and `clk_core` meet only inside a port unit: in its two `icn_cdc_fifo`, whose gray
+pointers and handshake words are caught by `icn_sync` flop chains, and in the transmit line
+half's underrun bit, which the core synchronizes, and its kill from the core, which clears the
+line half's reset synchronizer. These paths are timed rather than cut. Each has a maximum delay
+from the launching flop to the capturing flop, taken without the clock trees
+(`set_max_delay -ignore_clock_latency`, OpenSTA's form of `-datapath_only`), and hold is not
+checked across. OpenSTA lets an asynchronous clock group or a false path between two clocks
+override a max delay on the same paths, so the line clocks and `clk_core` are in no clock
+group, and the false paths between them are for hold only. A new crossing anywhere else is
+bounded in the same way, but it must still go through one of these FIFOs.
+
+| Paths | Bound | Reason |
+| --- | --- | --- |
+| receive write pointer into the core (`u_rx_fifo.u_rd_ptr_sync`), transmit read pointer into the core (`u_tx_fifo.u_wr_ptr_sync`) | 500 ps, clock trees counted | these pointers time the port's timestamps (see below) |
+| receive read pointer into the line half (`u_rx_fifo.u_wr_ptr_sync`), transmit write pointer into the line half (`u_tx_fifo.u_rd_ptr_sync`) | 2.5 ns | the core moves these pointers on back-to-back edges, and a gray sample is the old or the new value only while its bits arrive within one period of the writing clock of each other |
+| handshake words (`u_rd_ctl_sync`, `u_wr_ctl_sync`), both ways | 2.5 ns | a word whose bits change together is then sampled mixed on one edge at most, where one period of a line clock (8 or 400 ns) would let the core sample it mixed many times |
+| storage (`fifo_mem_q`) into the core's receive entry register and into the transmit line half's outputs | 2.5 ns | the reader takes an entry two of its own edges after its first stage took the pointer that shows it, so at least 5 ns after the write |
+| every other path between a line clock and `clk_core` (the underrun bit and the kill) | 2.5 ns | one core cycle, as above |
+
+The timestamp unit takes the pointer's path into the first synchronizer stage as zero. Its
+budget (microarchitecture, "Capture and compensation") spends about 1.8 ns of the 2.5 ns that
+the interface specification allows on synchronizer phase, the metastability window and
+rounding, so every picosecond on that path moves every timestamp of the port by as much, and
+only 0.7 ns is left. We allow 500 ps of it. This bound counts the clock trees, because the
+timestamp point is the line clock at the pin while the capture happens at the first stage's
+clock pin. The line clock's insertion delay is therefore added to the path and the core
+clock's is taken off. A core clock tree that is longer than the line clock's tree plus the
+path moves the timestamps early instead, by the difference, and nothing bounds that side. The pointer bound
+names the synchronizer flops, so it takes precedence over the bound between the clocks.
+
+Synthesis flattens `icn_cdc_fifo` and `icn_sync` into the port unit, so their flops keep names
+such as `u_rx_fifo.u_rd_ptr_sync.sync_stage_q[4]` in a port unit and
+`g_spur[0].g_on.u_port.u_rx_fifo.u_rd_ptr_sync.sync_stage_q[4]` in the flat netlist of
+`make synth`. The SDC and the reports find them by patterns such as `*u_rx_fifo.u_rd_ptr_sync.*`,
+with `-quiet`, so a unit without FIFOs gets no pointer bound and no error. The other clock
+reaches only the first stage of a chain, so the whole chain can stand as the end of a path.
+
+`syn/crossings.tcl` sorts the bounded paths into groups for the reports. `make synth` writes
+each group's endpoints and worst slack at the slow corner to `crossing_paths.txt` and stops
+with an error when a group has no endpoint or one not timed against a max delay. The layout
+summary writes the same for WC and BC, and `syn/pnr_report.py` fails a unit whose module holds
+an `icn_cdc_fifo` when a group is missing at either corner, has such an endpoint, or has
+negative slack.
+
+| Group | Paths |
+| --- | --- |
+| `rx_stamp_pointer` | line clock to `u_rx_fifo.u_rd_ptr_sync` |
+| `tx_stamp_pointer` | line clock to `u_tx_fifo.u_wr_ptr_sync` |
+| `rx_read_pointer` | `clk_core` to `u_rx_fifo.u_wr_ptr_sync` |
+| `tx_write_pointer` | `clk_core` to `u_tx_fifo.u_rd_ptr_sync` |
+| `handshake` | the four `*_ctl_sync` chains, each from the other clock |
+| `rx_storage` | `u_rx_fifo.fifo_mem_q` to `clk_core` |
+| `tx_storage` | `u_tx_fifo.fifo_mem_q` to the line clocks |
+| `all` | every path between a line clock and `clk_core`, both ways |
+
+These slacks are from the port units' netlists after the flow's synthesis (`ICN_UNIT` set, no
+placement, ideal clocks), timed with OpenSTA at both corners. The layout has not yet been run
+with these bounds. Slacks are in ps.
+
+| Group | `icn_spur_port` WC | BC | `icn_trunk_port` WC | BC |
+| --- | --- | --- | --- | --- |
+| `rx_stamp_pointer` (4 and 5 endpoints) | +356.4 | +436.2 | +356.2 | +436.2 |
+| `tx_stamp_pointer` (4 and 5 endpoints) | +357.7 | +436.8 | +355.0 | +435.7 |
+| `rx_read_pointer` (4 and 5 endpoints) | +2,357.7 | +2,436.8 | +2,355.0 | +2,435.7 |
+| `tx_write_pointer` (4 and 5 endpoints) | +2,351.7 | +2,434.4 | +2,353.1 | +2,435.0 |
+| `handshake` (20 and 20 endpoints) | +2,262.0 | +2,391.2 | +2,293.9 | +2,405.5 |
+| `rx_storage` (6 and 10 endpoints) | +2,204.8 | +2,365.0 | +2,164.1 | +2,347.3 |
+| `tx_storage` (8 and 12 endpoints) | +2,137.6 | +2,331.4 | +2,101.1 | +2,316.1 |
+| `all` (53 and 65 endpoints) | +356.4 | +436.2 | +355.0 | +435.7 |
 
 ## Timing reports
 
@@ -85,6 +152,11 @@ timed as usual (recovery and removal).
 | `area_by_unit.txt` | cells, flops and area of each child unit of `icn_switch`, every instance summed |
 | `area_by_module.txt` | the same for the innermost unit of every cell |
 | `macros.txt` | RAM macros by kind, with their area |
+| `crossing_paths.txt` | endpoints and worst slack of each group of bounded clock-crossing paths (see "Timing exceptions") |
+
+The clock, path and failing-endpoint files count only paths that the clock period times. The
+bounded clock crossings are left to `crossing_paths.txt`, because the 500 ps of the timestamp
+pointers would otherwise stand as the core clock's worst slack.
 
 Synthesis keeps the larger modules as netlist modules (see "Synthesis settings"), so
 `syn/flatten.tcl` first writes a flat copy of the netlist (`build/synth/flat.v`), in which the
@@ -281,16 +353,19 @@ The SDC constrains a unit the way the top's APB ports are constrained. Its core 
 (or `clk_core` in a port unit), every other input and output gets 750 ps outside the unit, that
 is 30% of the cycle, with minimum delays of 50 and 0 ps, and a port unit's line ports keep their
 MII or GMII clocks and delays. The line resets of a port unit go straight to `icn_reset_sync` and
-are false paths as at the top. A unit has thousands of ports on a small die, so pins may sit on
-every track (`PLACE_PINS_ARGS`). The first try with the default spacing of two tracks stopped
+are false paths as at the top, and its clock crossings get the bounds of "Timing exceptions".
+A unit has thousands of ports on a small die, so pins may sit on every track
+(`PLACE_PINS_ARGS`). The first try with the default spacing of two tracks stopped
 in pin placement on `icn_fe`, whose 3,148 pins did not fit.
 
 A unit passes when every net is routed, the router reports no DRC violation, and setup and
 hold slack are non-negative at both the slow (WC) and fast (BC) corners after extraction.
-`syn/layout_summary.tcl` runs at the end of the flow and writes the routed nets and each
-corner's slack, and `syn/pnr_report.py` reads that file and the flow's metrics and prints one
-line per unit to `build/pnr/summary.txt`. It fails on a missing report, a line it cannot parse,
-or a unit that does not pass. `PNR_UNITS` selects units, `PNR_JOBS` runs several at once and
+`syn/layout_summary.tcl` runs at the end of the flow and writes the routed nets, each
+corner's slack and the slack of each group of bounded clock crossings, and `syn/pnr_report.py`
+reads that file and the flow's metrics and prints one line per unit to `build/pnr/summary.txt`.
+It fails on a missing report, a line it cannot parse, a port unit without every crossing group
+at both corners, or a unit that does not pass. A port unit passes only when its crossing
+slacks are non-negative too. `PNR_UNITS` selects units, `PNR_JOBS` runs several at once and
 `PNR_CORES` sets the threads of each.
 
 The macro placer leaves channels of about 4 um between macros, which hold no standard-cell
@@ -301,7 +376,9 @@ default reach of detailed placement, so `DETAIL_PLACEMENT_ARGS` lets a cell move
 ### Layout results
 
 These units were laid out by `make pnr` (with `PNR_UNITS` set) on a machine shared with other
-builds, several at a time. Cells exclude fill and tap cells, and slacks are in ps.
+builds, several at a time. Cells exclude fill and tap cells, and slacks are in ps. The spur and
+trunk port units were laid out while the SDC still cut every path between a line clock and
+`clk_core`, so their crossings were not timed, and they must be laid out again.
 
 | Unit | Module and parameters | Cells | Macros | Area (um2) | Utilization | Nets routed | DRC | WC setup WNS / TNS | WC hold | BC setup WNS / TNS | BC hold |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
