@@ -112,7 +112,8 @@ model-%:
 
 # SymbiYosys proofs and covers; a task that does not pass, or runs past its limit, fails. The
 # limit is five minutes, and 30 for the FIFO's order proof. A task listed in
-# dv/tests/known_issues.txt as formal-NAME:TASK fails without failing the target.
+# dv/tests/known_issues.txt as formal-NAME:TASK may run out of time or end undecided without
+# failing the target, but a counterexample or an error still fails it.
 FORMAL_TASKS := reassembly:kind reassembly:cover
 FORMAL_TASKS += bqm_own:prove bqm_own:bmc bqm_own:cover frer_recovery:prove frer_recovery:cover
 FORMAL_TASKS += arb_rr:prove3 arb_rr:prove4 arb_rr:cover
@@ -132,10 +133,11 @@ formal:
 	    TMPDIR=/tmp timeout $$limit $(SBY) -f -d $$dir dv/formal/$$name.sby $$mode > $$dir.log 2>&1; \
 	    rc=$$?; grep -h 'summary: \(engine\|successful\|Elapsed clock\)\|DONE' $$dir.log; \
 	    [ $$rc -eq 0 ] && continue; tail -20 $$dir.log; \
-	    if awk -v t="formal-$$task" '$$1 == t { found = 1 } END { exit !found }' \
-	        dv/tests/known_issues.txt; then \
-	        echo "KNOWN formal-$$task failed or timed out after $$limit s (listed known issue)"; \
-	    else exit 1; fi; \
+	    status=$$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' $$dir.log | tail -1); \
+	    [ $$rc -eq 124 ] && status="TIMEOUT after $$limit s"; \
+	    case $$status in TIMEOUT*|UNKNOWN) ;; *) exit 1;; esac; \
+	    dv/scripts/known_issue.sh formal-$$task || exit 1; \
+	    echo "KNOWN formal-$$task ended $$status (listed known issue)"; \
 	done
 
 # Software register header against the RTL's localparams

@@ -1544,19 +1544,29 @@ N + 1 open cycles
 ===========================================  ============  ============  =========  ======  =======
 
 The FIFO's ``prove`` task runs in ``make formal`` with a limit of 30 minutes instead of five,
-and it is a listed known issue (``formal-cdc_fifo:prove``), so a time-out is reported without
-failing the target. On the present handshake it passed once and ran out of time in three runs.
-In the ``make formal`` of the last CI rehearsal, at a load average of about 10, abc pdr proved
-all three properties in 586 s of wall time (312 s of CPU time), and the ``episodes`` task
-passed in 148 s. In the first ``make formal`` run on this handshake, at a load average of 20 to
-28 with the machine's memory used up by other jobs, it reached its limit, then 15 minutes, with
-none of the three decided. Runs on their own at a load average of 8 to 20 had decided none of
-them after 21 and after 60 minutes, with abc pdr timing out on single outputs and retrying. Those
-per-output time-outs are counted in wall time, so the path the proof takes, and whether it ends
-at all, depends on the load. The same three properties had been proved in 445 seconds on a text
-of the RTL that differed only in writing the read half's next state inline, and Yosys's
-``equiv_induct`` shows the two texts equivalent. ``normal`` and ``short`` are run on their own
-with ``sby``.
+and it is a listed known issue (``formal-cdc_fifo:prove``). The target lets a listed task end
+only in a time-out or an undecided result (sby's ``TIMEOUT`` or ``UNKNOWN``) without failing, so
+a counterexample to ``a_visible``, ``a_no_overfill`` or ``a_order``, or an error, fails
+``make formal`` as in any other task. On the present handshake the proof has passed twice and
+run out of time in four runs. In the ``make formal`` of the last CI rehearsal, at a load average
+of about 10, abc pdr proved all three properties in 586 s of wall time (312 s of CPU time), and
+the ``episodes`` task passed in 148 s. In the first ``make formal`` run on this handshake, at a
+load average of 20 to 28 with the machine's memory used up by other jobs, it reached its limit,
+then 15 minutes, with none of the three decided. Runs on their own at a load average of 8 to 20
+had decided none of them after 21 and after 60 minutes. abc pdr gives each output a slice of
+time and retries it in the next pass when the slice runs out, so how much work fits in a slice,
+the path the proof takes and whether it ends at all depend on the load. The same three
+properties had been proved in 445 seconds on a text of the RTL that differed only in writing
+the read half's next state inline, and Yosys's ``equiv_induct`` shows the two texts equivalent.
+Proving ``a_order`` alone, or all three after ``scorr`` and ``dc2`` in abc, did not end within
+30 minutes either. ``normal`` and ``short`` are run on their own with ``sby``.
+
+On the present tree, run one task at a time beside other jobs, ``cover`` took 37 s (31 s of CPU
+time), ``episodes`` 202 s (141 s) and ``prove`` ran out of its 30 minutes at a load average of
+14 to 17 with nothing decided, then passed in 570 s (570 s) at a load average of 7 to 9. With a
+planted fault that writes each entry one slot ahead of its pointer, ``prove`` found a
+counterexample to ``a_order`` at 115 steps within 28 s and ``make formal`` failed, where the
+earlier target reported the same run as a listed known issue and passed.
 
 Every property is written again as a concurrent assertion in the bound checker of its unit:
 ``icn_cdc_fifo_order_sva`` in ``icn_cdc_fifo_sva.sv`` (``a_cdc_*``), ``icn_arb_rr_sva.sv``
@@ -2266,10 +2276,12 @@ Coverage and CI
 ~~~~~~~~~~~~~~~
 
 * The unbounded proof of the clock-crossing FIFO's order properties (``cdc_fifo.sby``, task
-  ``prove``) passed on the committed text in the last CI rehearsal in 586 s, but ran out of time
-  in three other runs at a higher load, because abc pdr's per-output time-outs are counted in wall
-  time (see "Formal"). ``formal-cdc_fifo:prove`` is therefore listed in
-  ``dv/tests/known_issues.txt``, so that a time-out is reported without failing ``make formal``.
+  ``prove``) passed on the present text in 586 s and in 570 s, but ran out of time in four other
+  runs at a higher load, because abc pdr's time slices per output make its path depend on the
+  load (see "Formal"). ``formal-cdc_fifo:prove`` is therefore listed in
+  ``dv/tests/known_issues.txt``. A time-out or an undecided result of that task is reported
+  without failing ``make formal``, and such a run proves nothing about the FIFO's order, while a
+  counterexample fails the target.
 * The line and branch figures of every file that a unit testbench builds come from the unit
   testbenches only, because ``tb_top`` carries line points only in the files that no unit
   testbench builds (see "Code coverage"). Six RTL files, the top level ``icn_switch`` among them,

@@ -23,7 +23,7 @@ pass=0; fail=0; known=0
 for t in "$@"; do
   if [ "$(cat "$out/$t.result" 2>/dev/null)" = pass ]; then
     pass=$((pass + 1)); echo "PASS  $t"; grep -h '^latency_\|^blocking_\|^timestamp_\|^frer_\|^cbs_' "$out/$t.out"
-  elif awk -v t="$t" '$1 == t { found = 1 } END { exit !found }' dv/tests/known_issues.txt; then
+  elif dv/scripts/known_issue.sh "$t"; then
     known=$((known + 1)); echo "KNOWN $t (listed known issue)"; tail -3 "$out/$t.out"
   else
     fail=$((fail + 1)); echo "FAIL  $t"; tail -15 "$out/$t.out"
