@@ -1750,8 +1750,10 @@ branch figures of every file that a unit testbench builds come from the unit tes
 ``icn_switch``, ``icn_ts``, ``icn_fwd`` and three helpers of the buffer manager
 (``icn_bqm_first``, ``icn_bqm_ones`` and ``icn_bqm_sel``) hold only instances and continuous
 assignments without a ``?:``, which get no point in Verilator 5.052, so no run can give them data.
-``make coverage`` lists every RTL file without data and fails on it unless ``coverage-files`` is a
-listed known issue, and it fails when no top-level run carries line points.
+``make coverage`` lists every RTL file without data and fails on any of them that the
+``coverage-files`` row of ``dv/tests/known_issues.txt`` does not name, so a file with real logic
+that drops out of every instrumented build still fails it. It also fails when no top-level run
+carries line points.
 
 ``make coverage`` merges the files with ``verilator_coverage``, keeps the points of ``rtl/``,
 drops the excluded ones and prints the line and branch figures and every row of the cover point
@@ -2285,8 +2287,8 @@ Coverage and CI
 * The line and branch figures of every file that a unit testbench builds come from the unit
   testbenches only, because ``tb_top`` carries line points only in the files that no unit
   testbench builds (see "Code coverage"). Six RTL files, the top level ``icn_switch`` among them,
-  hold only instances and continuous assignments and have no line data, and ``make coverage``
-  passes on them only because ``coverage-files`` is a listed known issue. Toggle coverage, which
+  hold only instances and continuous assignments and have no line data. ``make coverage`` passes
+  on these six only because the ``coverage-files`` known issue names them. Toggle coverage, which
   would measure them, is not run.
 * The CI run misses its aim of about 30 minutes on 8 cores and the budget of about 200 minutes of
   CPU time for a machine with two cores. Two rounds of changes cut it from about 308 CPU minutes

@@ -144,8 +144,24 @@ def count_source(source, user_points, build):
 
 
 def known_issue(path, name):
+    return known_row(path, name) is not None
+
+
+def known_row(path, name):
     with open(path) as handle:
-        return any(line.split(None, 1)[:1] == [name] for line in handle if not line.startswith("#"))
+        for line in handle:
+            fields = line.split()
+            if fields[:1] == [name] and not line.startswith("#"):
+                return fields[1:]
+    return None
+
+
+# The coverage-files row names its files before the reason, comma separated and without .v
+def known_files(path):
+    row = known_row(path, "coverage-files")
+    if not row:
+        return set()
+    return set(row[0].split(","))
 
 
 def main():
@@ -242,8 +258,13 @@ def main():
         if pct < TARGET and not known_issue(args.known, name):
             failures.append(f"{name} {pct:.1f} % is below {TARGET:.0f} %")
 
-    if unmeasured and not known_issue(args.known, "coverage-files"):
-        failures.append(f"coverage-files {len(unmeasured)} RTL files have no line coverage data")
+    listed = known_files(args.known)
+    unlisted = [path for path in unmeasured if os.path.basename(path)[:-2] not in listed]
+    if unlisted:
+        failures.append(f"coverage-files {len(unlisted)} RTL files have no line coverage data and "
+                        f"are not named in the known issue: {' '.join(unlisted)}")
+    for name in sorted(listed - {os.path.basename(path)[:-2] for path in unmeasured}):
+        print(f"  known issue coverage-files names {name}, which has data or no file")
     line_tops = [run for run in runs if os.sep + "top" + os.sep in run and
                  any(fields.get("t") != "user" and not fields.get("page", "").startswith("v_user")
                      for fields, _ in read_dat(run).values())]
