@@ -98,13 +98,17 @@ F3   High      With preemption active an express frame can wait   Such an expres
                preemptable mPacket to reach a cut, but the fit                                                       1 and without preemption)
                check allows it only the start allowance, so it
                can overrun its close.
-P1   High      A read reset shorter than a read clock cycle       Each reset episode carries a token, and only an    ``cdc_fifo.sby`` (``prove``,
-               comes while the clock-crossing FIFO's write half   acknowledge with the present token releases. A     ``short``), ``unit-cdc_fifo``
-               waits for its acknowledge. The write half          write half that sees a new request or a stale      (replay of the 51-step trace)
-               releases on the old acknowledge still in its       acknowledge starts a new episode. The tokens have
-               synchronizers, and the read half then leaves       no reset (verification plan, "Known issues").
-               reset while the write half runs, or waits in
-               ``RD_ACK`` for ever.
+P1   High      A read reset shorter than a read clock cycle       Each reset episode is named by a two-bit phase,    ``cdc_fifo.sby`` (``episodes``:
+               comes while the clock-crossing FIFO's write half   picked one step from the read half's echo and      ``a_rd_episode``, ``a_wr_episode``
+               waits for its acknowledge. The write half          never equal to the write half's own, and an        and ``a_no_stall`` with resets at
+               releases on the old acknowledge still in its       acknowledge counts only when it echoes that        any step, unbounded, and ``cover``,
+               synchronizers, and the read half then leaves       phase. The release is a code apart from the run    which reaches a read reset inside
+               reset while the write half runs, or waits in       code, and the read half leaves only on a release   the handshake and one shorter than
+               ``RD_ACK`` for ever.                               that names its echo. After a reset of its own      a read cycle), ``unit-cdc_fifo``
+                                                                  the write half releases only once its ping has     (replay of the 51-step trace, and
+                                                                  come back twice. Every flop of the handshake has   read resets shorter than a read
+                                                                  a reset.                                           cycle while the read half is in
+                                                                                                                     ``RD_ACK``)
 P2   Medium    The buffer manager's pick could move its pointer   The pointer moves past each winner as it is        ``bqm_pick.sby`` (``fair5``,
                back behind a waiting client, which then saw 6     loaded into the pick register, so a waiting        ``fair6``, ``prove3``, ``prove4``,
                grants to others at 5 clients and 8 at 6.          client sees at most N - 1 grants to others. The    ``prove8``), the bound checker of
