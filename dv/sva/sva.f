@@ -3,6 +3,7 @@ dv/sva/icn_sync_fifo_sva.sv
 dv/sva/icn_cdc_fifo_sva.sv
 dv/sva/icn_spur_port_sva.sv
 dv/sva/icn_trunk_port_sva.sv
+dv/sva/icn_mac_fcs_check_sva.sv
 dv/sva/icn_bqm_writer_sva.sv
 dv/sva/icn_bqm_reader_sva.sv
 dv/sva/icn_bqm_pick_sva.sv

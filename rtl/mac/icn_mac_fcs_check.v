@@ -1,7 +1,9 @@
 // Receive frame check: takes the codec's byte stream, opens a frame on the SFD, passes the
 // bytes on as they come and checks length and FCS. The status is decided at the end strobe
-// in the order of the interface specification. A frame refused before its first byte never
-// reaches the writer and is reported here on drop_valid instead.
+// in the order of the interface specification, over the whole burst, so a cut or rx_er after
+// byte 1,522 still outranks OVERSIZE although those bytes are not passed. A frame refused
+// before its first byte, or a burst cut before its SFD, never reaches the writer and is
+// reported here on drop_valid instead.
 
 module icn_mac_fcs_check (
     input wire clk,
@@ -50,6 +52,8 @@ module icn_mac_fcs_check (
   reg  [ICN_LEN_W-1:0] chk_len_q;
   reg  [         31:0] chk_crc_q;
   reg                  chk_err_q;
+  reg                  chk_over_q;
+  reg                  chk_allow_q;
 
   wire [         31:0] chk_crc_in = (chk_state_q == ST_ARMED) ? 32'hFFFFFFFF : chk_crc_q;
   wire [         31:0] chk_crc_next;
@@ -69,6 +73,7 @@ module icn_mac_fcs_check (
         in_reason == ICN_RSN_RX_TIMEOUT)
       chk_status = in_reason;
     else if (chk_err_q || in_reason == ICN_RSN_RX_ERROR) chk_status = ICN_RSN_RX_ERROR;
+    else if (chk_over_q) chk_status = ICN_RSN_OVERSIZE;
     else if (in_reason == ICN_RSN_RUNT || chk_len_q < LEN_MIN) chk_status = ICN_RSN_RUNT;
     else if (chk_crc_q != CRC_RESIDUE) chk_status = ICN_RSN_FCS;
     else chk_status = ICN_RSN_OK;
@@ -82,6 +87,8 @@ module icn_mac_fcs_check (
       chk_len_q   <= {ICN_LEN_W{1'b0}};
       chk_crc_q   <= 32'hFFFFFFFF;
       chk_err_q   <= 1'b0;
+      chk_over_q  <= 1'b0;
+      chk_allow_q <= 1'b0;
       rx_valid    <= 1'b0;
       rx_data     <= 8'd0;
       rx_first    <= 1'b0;
@@ -90,15 +97,20 @@ module icn_mac_fcs_check (
       drop_valid  <= 1'b0;
       drop_reason <= ICN_RSN_OK;
     end else begin
-      rx_valid   <= 1'b0;
-      rx_first   <= 1'b0;
-      rx_end     <= 1'b0;
-      drop_valid <= 1'b0;
+      rx_valid    <= 1'b0;
+      rx_first    <= 1'b0;
+      rx_end      <= 1'b0;
+      drop_valid  <= 1'b0;
+
+      // The guard blocks receive in the same cycle as its cut reaches us, so a burst cut
+      // before its SFD is judged by the permission of the cycle before.
+      chk_allow_q <= rx_allow;
 
       if (in_sof) begin
         // frame start: express frames only, and only while receive is allowed
-        chk_len_q <= {ICN_LEN_W{1'b0}};
-        chk_err_q <= 1'b0;
+        chk_len_q  <= {ICN_LEN_W{1'b0}};
+        chk_err_q  <= in_err;
+        chk_over_q <= 1'b0;
         if (in_smd != ICN_SFD) begin
           chk_state_q <= ST_IGNORE;
         end else if (!rx_allow) begin
@@ -111,10 +123,9 @@ module icn_mac_fcs_check (
 
       end else if (in_valid && chk_open) begin
         if (chk_len_q == LEN_MAX) begin
-          // one byte too many: end now and ignore the rest of the burst
-          rx_end      <= 1'b1;
-          rx_status   <= (chk_err_q || in_err) ? ICN_RSN_RX_ERROR : ICN_RSN_OVERSIZE;
-          chk_state_q <= ST_IGNORE;
+          // past the longest frame: drop the byte, keep its error
+          chk_over_q <= 1'b1;
+          chk_err_q  <= chk_err_q || in_err;
         end else begin
           rx_valid    <= 1'b1;
           rx_data     <= in_data;
@@ -132,6 +143,10 @@ module icn_mac_fcs_check (
         end else if (chk_state_q == ST_ARMED) begin
           drop_valid  <= 1'b1;
           drop_reason <= chk_status;
+        end else if (chk_state_q == ST_IDLE && in_reason != ICN_RSN_OK) begin
+          // burst cut before its SFD
+          drop_valid  <= 1'b1;
+          drop_reason <= chk_allow_q ? in_reason : ICN_RSN_RX_DISABLED;
         end
         chk_state_q <= ST_IDLE;
       end

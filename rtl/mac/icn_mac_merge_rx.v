@@ -193,7 +193,7 @@ module icn_mac_merge_rx (
 
       if (in_sof) begin
         mrx_crc_q     <= 32'hFFFFFFFF;
-        mrx_err_q     <= 1'b0;
+        mrx_err_q     <= in_err;
         mrx_count_q   <= 7'd0;
         mrx_nonzero_q <= 1'b0;
         mrx_held_n_q  <= 3'd0;
@@ -249,7 +249,7 @@ module icn_mac_merge_rx (
                 frag_cont   <= 1'b1;
                 frag_fcnt   <= mrx_fcnt_q;
                 frag_ccnt   <= count_value;
-                mrx_err_q   <= in_err;
+                mrx_err_q   <= mrx_err_q || in_err;
                 mrx_state_q <= ST_FRAG;
               end else begin
                 mrx_state_q <= ST_IGNORE;

@@ -1,8 +1,10 @@
 // MII receive codec: finds the preamble and start delimiter in the nibble entries of the
 // receive FIFO and assembles bytes, low nibble first. It reports every start delimiter that
 // follows a legal preamble on rx_smd and leaves the choice of delimiters to the next stage.
-// A frame is ended by the fall of rx_dv, by a guard abort or by a FIFO reset, and the rest
-// of an aborted burst is skipped.
+// Nibbles are matched by value even under rx_er, and an rx_er in the preamble or on the
+// delimiter comes out on rx_err with rx_sof. A frame is ended by the fall of rx_dv, by a
+// guard abort or by a FIFO reset, and the rest of an aborted burst is skipped. An abort
+// before the delimiter gives a bare rx_end with its reason, so the burst is still counted.
 
 module icn_spur_mac_rx (
     input wire clk,
@@ -50,6 +52,7 @@ module icn_spur_mac_rx (
   reg  [1:0] rx_fives_q;
   reg  [3:0] rx_low_q;
   reg        rx_low_er_q;
+  reg        rx_pre_err_q;
 
   wire       rx_in_frame = (rx_state_q == ST_DATA_LOW) || (rx_state_q == ST_DATA_HIGH);
   wire       rx_burst_end = ent_valid && !ent_dv;
@@ -59,17 +62,18 @@ module icn_spur_mac_rx (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_state_q  <= ST_IDLE;
-      rx_fives_q  <= 2'd0;
-      rx_low_q    <= 4'd0;
-      rx_low_er_q <= 1'b0;
-      rx_sof      <= 1'b0;
-      rx_smd      <= 8'd0;
-      rx_valid    <= 1'b0;
-      rx_data     <= 8'd0;
-      rx_err      <= 1'b0;
-      rx_end      <= 1'b0;
-      rx_reason   <= ICN_RSN_OK;
+      rx_state_q   <= ST_IDLE;
+      rx_fives_q   <= 2'd0;
+      rx_low_q     <= 4'd0;
+      rx_low_er_q  <= 1'b0;
+      rx_pre_err_q <= 1'b0;
+      rx_sof       <= 1'b0;
+      rx_smd       <= 8'd0;
+      rx_valid     <= 1'b0;
+      rx_data      <= 8'd0;
+      rx_err       <= 1'b0;
+      rx_end       <= 1'b0;
+      rx_reason    <= ICN_RSN_OK;
     end else begin
       rx_sof   <= 1'b0;
       rx_valid <= 1'b0;
@@ -85,7 +89,7 @@ module icn_spur_mac_rx (
 
       end else if (abort && rx_state_q != ST_IDLE) begin
         // jabber or timeout
-        if (rx_in_frame) begin
+        if (rx_decoding) begin
           rx_end    <= 1'b1;
           rx_reason <= abort_reason;
         end
@@ -94,24 +98,25 @@ module icn_spur_mac_rx (
       end else if (ent_valid) begin
         case (rx_state_q)
           ST_IDLE: begin
+            rx_pre_err_q <= ent_er;
             if (ent_dv) begin
               rx_fives_q <= 2'd1;
-              rx_state_q <= (rx_is_preamble && !ent_er) ? ST_PRE : ST_SKIP;
+              rx_state_q <= rx_is_preamble ? ST_PRE : ST_SKIP;
             end
           end
 
           // Two preamble nibbles must come before the delimiter. D5 arrives as 5, D, so a D
           // needs three fives in front of it.
           ST_PRE: begin
+            rx_pre_err_q <= rx_pre_err_q || ent_er;
             if (!ent_dv) begin
               rx_state_q <= ST_IDLE;
-            end else if (ent_er) begin
-              rx_state_q <= ST_SKIP;
             end else if (rx_is_preamble) begin
               if (rx_fives_q != 2'd3) rx_fives_q <= rx_fives_q + 2'd1;
             end else if (ent_nibble == NIB_SFD_HIGH && rx_fives_q == 2'd3) begin
               rx_sof     <= 1'b1;
               rx_smd     <= ICN_SFD;
+              rx_err     <= rx_pre_err_q || ent_er;
               rx_state_q <= ST_DATA_LOW;
             end else if (rx_fives_q >= 2'd2) begin
               rx_low_q   <= ent_nibble;
@@ -124,11 +129,10 @@ module icn_spur_mac_rx (
           ST_SMD_HIGH: begin
             if (!ent_dv) begin
               rx_state_q <= ST_IDLE;
-            end else if (ent_er) begin
-              rx_state_q <= ST_SKIP;
             end else begin
               rx_sof     <= 1'b1;
               rx_smd     <= {ent_nibble, rx_low_q};
+              rx_err     <= rx_pre_err_q || ent_er;
               rx_state_q <= ST_DATA_LOW;
             end
           end

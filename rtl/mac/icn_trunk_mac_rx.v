@@ -1,6 +1,8 @@
 // GMII receive codec: finds the preamble and start delimiter in the byte entries of the
 // receive FIFO. Any byte other than 55 that follows at least one 55 is reported as the start
-// delimiter on rx_smd, and the next stage decides whether it opens a frame.
+// delimiter on rx_smd, and the next stage decides whether it opens a frame. Bytes are matched
+// by value even under rx_er, and an rx_er in the preamble or on the delimiter comes out on
+// rx_err with rx_sof.
 
 module icn_trunk_mac_rx (
     input wire clk,
@@ -35,17 +37,19 @@ module icn_trunk_mac_rx (
   localparam [1:0] ST_SKIP = 2'd3;
 
   reg [1:0] rx_state_q;
+  reg       rx_pre_err_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_state_q <= ST_IDLE;
-      rx_sof     <= 1'b0;
-      rx_smd     <= 8'd0;
-      rx_valid   <= 1'b0;
-      rx_data    <= 8'd0;
-      rx_err     <= 1'b0;
-      rx_end     <= 1'b0;
-      rx_reason  <= ICN_RSN_OK;
+      rx_state_q   <= ST_IDLE;
+      rx_pre_err_q <= 1'b0;
+      rx_sof       <= 1'b0;
+      rx_smd       <= 8'd0;
+      rx_valid     <= 1'b0;
+      rx_data      <= 8'd0;
+      rx_err       <= 1'b0;
+      rx_end       <= 1'b0;
+      rx_reason    <= ICN_RSN_OK;
     end else begin
       rx_sof   <= 1'b0;
       rx_valid <= 1'b0;
@@ -62,17 +66,18 @@ module icn_trunk_mac_rx (
       end else if (ent_valid) begin
         case (rx_state_q)
           ST_IDLE: begin
-            if (ent_dv) rx_state_q <= (ent_byte == ICN_PREAMBLE && !ent_er) ? ST_PRE : ST_SKIP;
+            rx_pre_err_q <= ent_er;
+            if (ent_dv) rx_state_q <= (ent_byte == ICN_PREAMBLE) ? ST_PRE : ST_SKIP;
           end
 
           ST_PRE: begin
+            rx_pre_err_q <= rx_pre_err_q || ent_er;
             if (!ent_dv) begin
               rx_state_q <= ST_IDLE;
-            end else if (ent_er) begin
-              rx_state_q <= ST_SKIP;
             end else if (ent_byte != ICN_PREAMBLE) begin
               rx_sof     <= 1'b1;
               rx_smd     <= ent_byte;
+              rx_err     <= rx_pre_err_q || ent_er;
               rx_state_q <= ST_DATA;
             end
           end

@@ -14,7 +14,10 @@ module icn_ts_rx_capture #(
     input wire              ent_valid,
     input wire [LANE_W-1:0] ent_data,
     input wire              ent_dv,
+    // rx_er does not move the delimiter, in the codec or here
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire              ent_er,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire              fifo_in_reset,
     input wire              fifo_vis_valid,
 
@@ -67,10 +70,9 @@ module icn_ts_rx_capture #(
         rxd_smd        = ICN_SFD;
         rxd_state_next = rxd_state_q;
         case (rxd_state_q)
-          ST_IDLE: if (ent_dv) rxd_state_next = (rxd_preamble && !ent_er) ? ST_PRE : ST_SKIP;
+          ST_IDLE: if (ent_dv) rxd_state_next = rxd_preamble ? ST_PRE : ST_SKIP;
           ST_PRE: begin
             if (!ent_dv) rxd_state_next = ST_IDLE;
-            else if (ent_er) rxd_state_next = ST_SKIP;
             else if (rxd_preamble) rxd_state_next = ST_PRE;
             else if ((ent_data == ICN_SFD[7:4]) && (rxd_fives_q == 2'd3)) begin
               rxd_found      = 1'b1;
@@ -80,7 +82,6 @@ module icn_ts_rx_capture #(
           end
           ST_SMD_HIGH: begin
             if (!ent_dv) rxd_state_next = ST_IDLE;
-            else if (ent_er) rxd_state_next = ST_SKIP;
             else begin
               rxd_found      = 1'b1;
               rxd_smd        = {ent_data[3:0], rxd_low_q};
@@ -96,10 +97,9 @@ module icn_ts_rx_capture #(
         rxd_smd        = ent_data[7:0];
         rxd_state_next = rxd_state_q;
         case (rxd_state_q)
-          ST_IDLE: if (ent_dv) rxd_state_next = (rxd_preamble && !ent_er) ? ST_PRE : ST_SKIP;
+          ST_IDLE: if (ent_dv) rxd_state_next = rxd_preamble ? ST_PRE : ST_SKIP;
           ST_PRE: begin
             if (!ent_dv) rxd_state_next = ST_IDLE;
-            else if (ent_er) rxd_state_next = ST_SKIP;
             else if (!rxd_preamble) begin
               rxd_found      = 1'b1;
               rxd_state_next = ST_FRAME;

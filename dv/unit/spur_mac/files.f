@@ -26,6 +26,7 @@ rtl/ts/icn_ts_comp.v
 rtl/ts/icn_ts_port.v
 rtl/mac/icn_spur_port.v
 dv/sva/icn_spur_port_sva.sv
+dv/sva/icn_mac_fcs_check_sva.sv
 dv/sva/icn_mac_merge_sva.sv
 dv/unit/merge/wire_window_check.sv
 dv/unit/spur_mac/tb_spur_mac.sv

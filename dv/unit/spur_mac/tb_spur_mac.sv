@@ -241,13 +241,13 @@ module tb_spur_mac;
   endfunction
 
   // ---------------------------------------------------------------------------------------
-  // Merge sublayer disabled: the preemptable paths stay idle, and the shaper window of every
-  // burst on the line is checked against the pins
+  // Merge sublayer disabled unless mm_on is set: the preemptable paths stay idle, and the
+  // shaper window of every burst on the line is checked against the pins
 
-  bit mm_flood = 1'b0;
+  bit mm_on = 1'b0;
 
   always @(posedge clk_core) begin
-    if (rst_core_n && init_done && !mm_flood) begin
+    if (rst_core_n && init_done && !mm_on) begin
       if (frag_sof || frag_valid || frag_end) fail("fragment stream with the merge sublayer disabled");
       if (sts_ptx_open || sts_tx_pre || sts_mm_active || sts_mm_hold || ev_verify_fail)
         fail("merge status with the merge sublayer disabled");
@@ -338,11 +338,13 @@ module tb_spur_mac;
     nq_nibble(4'hD);
   endfunction
 
+  function automatic void nq_byte(bit [7:0] b);
+    nq_nibble(b[3:0]);
+    nq_nibble(b[7:4]);
+  endfunction
+
   function automatic void nq_bytes(bytes_t b);
-    foreach (b[i]) begin
-      nq_nibble(b[i][3:0]);
-      nq_nibble(b[i][7:4]);
-    end
+    foreach (b[i]) nq_byte(b[i]);
   endfunction
 
   // standard burst: seven 55, D5, frame
@@ -409,7 +411,7 @@ module tb_spur_mac;
   localparam int M_FIRST = 2;  // exactly the first n bytes
 
   task automatic rx_expect(bytes_t exp, int status, int mode, string what, int n = 0,
-                           bit before_end = 1'b0);
+                           bit after_burst = 1'b0);
     rx_rec r;
     int waited = 0;
     while (rx_got.size() == 0) begin
@@ -436,12 +438,58 @@ module tb_spur_mac;
     foreach (r.data[i])
       if (r.data[i] != exp[i])
         fail($sformatf("%s: byte %0d is %02x, expected %02x", what, i, r.data[i], exp[i]));
-    if (before_end && !mii_rx_dv) fail($sformatf("%s: ended after the burst", what));
+    if (after_burst && mii_rx_dv) fail($sformatf("%s: ended before the burst", what));
   endtask
 
   task automatic rx_expect_none(string what);
     #(2000);
     if (rx_got.size() != 0) fail($sformatf("%s: unexpected receive frame", what));
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Fragment stream monitor, with the merge sublayer on
+
+  class frag_rec;
+    bit     cont;
+    bytes_t data;
+    bit     final_frag;
+    int     status;
+  endclass
+
+  frag_rec frag_got[$];
+  frag_rec frag_cur;
+
+  always @(posedge clk_core) begin
+    if (mm_on) begin
+      if (frag_sof) begin
+        frag_cur = new;
+        frag_cur.cont = frag_cont;
+      end
+      if (frag_valid && frag_cur != null) frag_cur.data.push_back(frag_data);
+      if (frag_end) begin
+        if (frag_cur == null) frag_cur = new;
+        frag_cur.final_frag = frag_final;
+        frag_cur.status = int'(frag_status);
+        frag_got.push_back(frag_cur);
+        frag_cur = null;
+      end
+    end
+  end
+
+  task automatic frag_expect(bit cont, bytes_t exp, int status, string what);
+    frag_rec r;
+    int waited = 0;
+    while (frag_got.size() == 0) begin
+      #(100);
+      waited += 100;
+      if (waited > 1500000) fail($sformatf("%s: no fragment", what));
+    end
+    r = frag_got.pop_front();
+    if (r.cont != cont) fail($sformatf("%s: continuation flag %0d", what, r.cont));
+    if (!r.final_frag) fail($sformatf("%s: not final", what));
+    if (r.status != status) fail($sformatf("%s: status %0d, expected %0d", what, r.status, status));
+    if (r.data != exp) fail($sformatf("%s: %0d bytes differ from the %0d sent", what,
+                                      r.data.size(), exp.size()));
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -693,6 +741,8 @@ module tb_spur_mac;
     bit saw_in_reset;
     int good_sizes[6] = '{64, 65, 127, 1518, 64, 64};
     int fives[4] = '{3, 4, 6, 31};
+    int pre_er_at[5] = '{0, 5, 13, 14, 15};
+    int stop_after[3] = '{3, 10, 6};
 
     // A frame that starts during core reset and ends after the walk is lost, uncounted
     f = good_frame(64);
@@ -772,7 +822,8 @@ module tb_spur_mac;
     phy_idle(IPG_NIBBLES);
     rx_expect(f, RSN_RX_ERROR, M_EXACT, "rx_er on a trailing nibble");
 
-    // Oversize: ends at byte 1523, before the burst does, and the next frame is fine
+    // Oversize: 1,522 bytes pass and the frame ends with its burst, whose whole length
+    // decides the reason, so rx_er past the limit still gives RX_ERROR
     f = good_frame(1530);
     fork
       phy_frame(f);
@@ -783,7 +834,7 @@ module tb_spur_mac;
     nq_er[16+2*1524] = 1'b1;
     phy_send();
     phy_idle(IPG_NIBBLES);
-    rx_expect(f, RSN_OVERSIZE, M_FIRST, "1530 bytes, rx_er after the limit", 1522);
+    rx_expect(f, RSN_RX_ERROR, M_FIRST, "1530 bytes, rx_er after the limit", 1522);
     f = good_frame(1530);
     nq_frame(f);
     nq_er[16+2*1000] = 1'b1;
@@ -816,6 +867,25 @@ module tb_spur_mac;
     mib_count_check(MIB_DROP_BASE + RSN_RUNT, "SFD without a whole byte");
     mib_count_check(MIB_DROP_BASE + RSN_RX_ERROR, "SFD and an errored nibble");
 
+    // rx_er on a preamble nibble or on either nibble of the SFD: the frame is passed and ends
+    // with RX_ERROR, and an SFD without bytes is counted by the port
+    foreach (pre_er_at[i]) begin
+      f = good_frame(64 + 10 * i);
+      nq_frame(f);
+      nq_er[pre_er_at[i]] = 1'b1;
+      phy_send();
+      phy_idle(IPG_NIBBLES);
+      rx_expect(f, RSN_RX_ERROR, M_EXACT, $sformatf("rx_er on preamble nibble %0d", pre_er_at[i]));
+    end
+    nq_clear();
+    nq_preamble(15);
+    nq_er[15] = 1'b1;
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    mib_expect(MIB_DROP_BASE + RSN_RX_ERROR);
+    rx_expect_none("SFD with rx_er and no bytes");
+    mib_count_check(MIB_DROP_BASE + RSN_RX_ERROR, "SFD with rx_er and no bytes");
+
     // Preamble variants that open a frame
     foreach (fives[i]) begin
       f = good_frame(64);
@@ -827,8 +897,8 @@ module tb_spur_mac;
       rx_expect(f, RSN_OK, M_EXACT, $sformatf("preamble of %0d fives", fives[i]));
     end
 
-    // Bursts that are ignored: short preamble, garbage, SMD-S0, no SFD, rx_er in the preamble,
-    // false carrier
+    // Bursts that are ignored: short preamble, garbage, SMD-S0, no SFD, rx_er in a preamble
+    // without SFD, false carrier
     f = good_frame(64);
     nq_clear();
     nq_preamble(2);
@@ -854,14 +924,13 @@ module tb_spur_mac;
     phy_send();
     phy_idle(IPG_NIBBLES);
     nq_clear();
-    nq_preamble(15);
-    nq_er[6] = 1'b1;
-    nq_bytes(f);
+    for (int i = 0; i < 12; i++) nq_nibble(4'h5, (i == 6));
     phy_send();
     phy_idle(IPG_NIBBLES);
     repeat (6) phy_drive(4'hE, 1'b0, 1'b1);
     phy_idle(IPG_NIBBLES);
     rx_expect_none("ignored bursts");
+    mib_count_check(MIB_DROP_BASE + RSN_RX_ERROR, "ignored bursts");
     f = good_frame(64);
     phy_frame(f);
     rx_expect(f, RSN_OK, M_EXACT, "after ignored bursts");
@@ -901,6 +970,7 @@ module tb_spur_mac;
     nq_bytes(good_frame(64));
     phy_send();
     phy_idle(IPG_NIBBLES);
+    mib_expect(MIB_RX_DISABLED);
     rx_expect_none("receive disabled");
     mib_count_check(MIB_RX_DISABLED, "receive disabled");
 
@@ -991,6 +1061,36 @@ module tb_spur_mac;
     f = good_frame(90);
     phy_frame(f);
     rx_expect(f, RSN_OK, M_EXACT, "after re-enable");
+
+    // Jabber cut-off before the SFD: 60 preamble bytes at a limit of 40. The burst counts as
+    // JABBER and the rest of it is ignored.
+    cfg_jabber_limit = 16'd40;
+    f = good_frame(64);
+    nq_clear();
+    nq_preamble(121);
+    nq_bytes(f);
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    mib_expect(MIB_RX_CUTOFF);
+    mib_expect(MIB_DROP_BASE + RSN_JABBER);
+    rx_expect_none("jabber before the SFD");
+    if (!sts_rx_cut) fail("sts_rx_cut not set by jabber before the SFD");
+    mib_count_check(MIB_DROP_BASE + RSN_JABBER, "jabber before the SFD");
+    pulse_rx_reenable();
+    mib_expect(MIB_RX_REENABLE);
+
+    // Jabber cut-off after byte 1,522 outranks OVERSIZE
+    cfg_jabber_limit = 16'd1600;
+    f = good_frame(2000);
+    phy_frame(f);
+    rx_expect(f, RSN_JABBER, M_FIRST, "jabber after byte 1522", 1522);
+    mib_expect(MIB_RX_CUTOFF);
+    mib_count_check(MIB_RX_CUTOFF, "jabber after byte 1522");
+    pulse_rx_reenable();
+    mib_expect(MIB_RX_REENABLE);
+    f = good_frame(64);
+    phy_frame(f);
+    rx_expect(f, RSN_OK, M_EXACT, "after jabber past byte 1522");
     cfg_jabber_limit = 16'h07D0;
 
     // Receive timeout: the PHY stops its clock in mid-frame, then finishes the burst
@@ -1012,6 +1112,50 @@ module tb_spur_mac;
     f = good_frame(64);
     phy_frame(f);
     rx_expect(f, RSN_OK, M_EXACT, "after timeout");
+
+    // Receive timeout before the SFD: the clock stops after a few preamble nibbles. The burst
+    // counts as RX_TIMEOUT, or as RX_DISABLED while receive is off, and the rest of it is
+    // ignored.
+    foreach (stop_after[i]) begin
+      f = good_frame(64);
+      nq_frame(f);
+      cfg_rx_enable = (i != 2);
+      fork
+        phy_send();
+        begin
+          repeat (stop_after[i]) @(negedge mii_rx_clk);
+          rx_clk_run = 1'b0;
+          #(20000);
+          rx_clk_run = 1'b1;
+        end
+      join
+      phy_idle(IPG_NIBBLES);
+      mib_expect(cfg_rx_enable ? MIB_DROP_BASE + RSN_RX_TIMEOUT : MIB_RX_DISABLED);
+      rx_expect_none($sformatf("timeout after %0d preamble nibbles", stop_after[i]));
+      cfg_rx_enable = 1'b1;
+      mib_count_check(MIB_DROP_BASE + RSN_RX_TIMEOUT,
+                      $sformatf("timeout after %0d preamble nibbles", stop_after[i]));
+      mib_count_check(MIB_RX_DISABLED,
+                      $sformatf("timeout after %0d preamble nibbles", stop_after[i]));
+    end
+
+    // Receive timeout after byte 1,522 outranks OVERSIZE
+    f = good_frame(1600);
+    nq_frame(f);
+    fork
+      phy_send();
+      begin
+        repeat (PRE_NIBBLES + 2 * 1550) @(negedge mii_rx_clk);
+        rx_clk_run = 1'b0;
+        #(20000);
+        rx_clk_run = 1'b1;
+      end
+    join
+    phy_idle(IPG_NIBBLES);
+    rx_expect(f, RSN_RX_TIMEOUT, M_FIRST, "timeout after byte 1522", 1522);
+    f = good_frame(64);
+    phy_frame(f);
+    rx_expect(f, RSN_OK, M_EXACT, "after timeout past byte 1522");
 
     // Receive reset in mid-frame, released while the burst still runs
     f = good_frame(200);
@@ -1571,7 +1715,7 @@ module tb_spur_mac;
   task automatic rx_flood(int bursts);
     localparam int MIB_MM_SMD_ERROR = 13;
     int runts = 0;
-    mm_flood = 1'b1;
+    mm_on = 1'b1;
     cfg_mm_disable_verify = 1'b1;
     cfg_mm_enable = 1'b1;
     mib_slow = 1'b1;
@@ -1613,8 +1757,58 @@ module tb_spur_mac;
     cfg_mm_enable = 1'b0;
     cfg_mm_disable_verify = 1'b0;
     core_cycles(100);
-    mm_flood = 1'b0;
+    mm_on = 1'b0;
     $display("receive flood: %0d bursts, %0d runts", bursts, runts);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Merge sublayer on: rx_er in the preamble or on the SMD cuts a start fragment or a
+  // continuation as one in its data does
+
+  task automatic rx_merge_errors();
+    localparam bit [7:0] SMD_S1 = 8'h4C;
+    localparam bit [7:0] SMD_C1 = 8'h52;
+    localparam bit [7:0] FRAG_CNT0 = 8'hE6;
+    int er_at[4] = '{0, 7, 14, 15};
+    bytes_t f;
+    mm_on = 1'b1;
+    cfg_mm_disable_verify = 1'b1;
+    cfg_mm_enable = 1'b1;
+    core_cycles(100);
+
+    f = good_frame(80);
+    foreach (er_at[i]) begin
+      nq_clear();
+      repeat (7) nq_byte(8'h55);
+      nq_byte(SMD_S1);
+      nq_bytes(f);
+      nq_er[er_at[i]] = 1'b1;
+      phy_send();
+      phy_idle(IPG_NIBBLES);
+      frag_expect(1'b0, f, RSN_RX_ERROR, $sformatf("SMD-S, rx_er on nibble %0d", er_at[i]));
+      nq_clear();
+      repeat (6) nq_byte(8'h55);
+      nq_byte(SMD_C1);
+      nq_byte(FRAG_CNT0);
+      nq_bytes(f);
+      nq_er[er_at[i]] = 1'b1;
+      phy_send();
+      phy_idle(IPG_NIBBLES);
+      frag_expect(1'b1, f, RSN_RX_ERROR, $sformatf("SMD-C, rx_er on nibble %0d", er_at[i]));
+    end
+    nq_clear();
+    repeat (7) nq_byte(8'h55);
+    nq_byte(SMD_S1);
+    nq_bytes(f);
+    phy_send();
+    phy_idle(IPG_NIBBLES);
+    frag_expect(1'b0, f, RSN_OK, "SMD-S without rx_er");
+    if (frag_got.size() != 0) fail("merge errors: fragments left over");
+
+    cfg_mm_enable = 1'b0;
+    cfg_mm_disable_verify = 1'b0;
+    core_cycles(100);
+    mm_on = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -1657,6 +1851,7 @@ module tb_spur_mac;
     @(posedge init_done);
     tx_sequence(first);
     wait (rx_done);
+    rx_merge_errors();
     rx_flood(1500);
     mib_check("all counter events");
     $display("shaper window: %s", u_window.summary());
@@ -1667,7 +1862,7 @@ module tb_spur_mac;
   end
 
   initial begin
-    #(20ms);
+    #(30ms);
     fail("timeout");
   end
 

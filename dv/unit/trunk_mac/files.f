@@ -24,6 +24,7 @@ rtl/ts/icn_ts_comp.v
 rtl/ts/icn_ts_port.v
 rtl/mac/icn_trunk_port.v
 dv/sva/icn_trunk_port_sva.sv
+dv/sva/icn_mac_fcs_check_sva.sv
 dv/sva/icn_mac_merge_sva.sv
 dv/unit/merge/wire_window_check.sv
 dv/unit/trunk_mac/tb_trunk_mac.sv

@@ -222,13 +222,13 @@ module tb_trunk_mac;
   end
 
   // ---------------------------------------------------------------------------------------
-  // Merge sublayer disabled: the preemptable paths stay idle, and the shaper window of every
-  // burst on the line is checked against the pins
+  // Merge sublayer disabled unless mm_on is set: the preemptable paths stay idle, and the
+  // shaper window of every burst on the line is checked against the pins
 
-  bit mm_flood = 1'b0;
+  bit mm_on = 1'b0;
 
   always @(posedge clk_core) begin
-    if (rst_core_n && init_done && !mm_flood) begin
+    if (rst_core_n && init_done && !mm_on) begin
       if (frag_sof || frag_valid || frag_end) fail("fragment stream with the merge sublayer disabled");
       if (sts_ptx_open || sts_tx_pre || sts_mm_active || sts_mm_hold || ev_verify_fail)
         fail("merge status with the merge sublayer disabled");
@@ -383,7 +383,7 @@ module tb_trunk_mac;
   localparam int M_FIRST = 2;  // exactly the first n bytes
 
   task automatic rx_expect(bytes_t exp, int status, int mode, string what, int n = 0,
-                           bit before_end = 1'b0);
+                           bit after_burst = 1'b0);
     rx_rec r;
     int waited = 0;
     while (rx_got.size() == 0) begin
@@ -410,12 +410,58 @@ module tb_trunk_mac;
     foreach (r.data[i])
       if (r.data[i] != exp[i])
         fail($sformatf("%s: byte %0d is %02x, expected %02x", what, i, r.data[i], exp[i]));
-    if (before_end && !gmii_rx_dv) fail($sformatf("%s: ended after the burst", what));
+    if (after_burst && gmii_rx_dv) fail($sformatf("%s: ended before the burst", what));
   endtask
 
   task automatic rx_expect_none(string what);
     #(500);
     if (rx_got.size() != 0) fail($sformatf("%s: unexpected receive frame", what));
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Fragment stream monitor, with the merge sublayer on
+
+  class frag_rec;
+    bit     cont;
+    bytes_t data;
+    bit     final_frag;
+    int     status;
+  endclass
+
+  frag_rec frag_got[$];
+  frag_rec frag_cur;
+
+  always @(posedge clk_core) begin
+    if (mm_on) begin
+      if (frag_sof) begin
+        frag_cur = new;
+        frag_cur.cont = frag_cont;
+      end
+      if (frag_valid && frag_cur != null) frag_cur.data.push_back(frag_data);
+      if (frag_end) begin
+        if (frag_cur == null) frag_cur = new;
+        frag_cur.final_frag = frag_final;
+        frag_cur.status = int'(frag_status);
+        frag_got.push_back(frag_cur);
+        frag_cur = null;
+      end
+    end
+  end
+
+  task automatic frag_expect(bit cont, bytes_t exp, int status, string what);
+    frag_rec r;
+    int waited = 0;
+    while (frag_got.size() == 0) begin
+      #(10);
+      waited += 10;
+      if (waited > 100000) fail($sformatf("%s: no fragment", what));
+    end
+    r = frag_got.pop_front();
+    if (r.cont != cont) fail($sformatf("%s: continuation flag %0d", what, r.cont));
+    if (!r.final_frag) fail($sformatf("%s: not final", what));
+    if (r.status != status) fail($sformatf("%s: status %0d, expected %0d", what, r.status, status));
+    if (r.data != exp) fail($sformatf("%s: %0d bytes differ from the %0d sent", what,
+                                      r.data.size(), exp.size()));
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -642,6 +688,8 @@ module tb_trunk_mac;
     bytes_t burst[$];
     bit saw_in_reset;
     int sizes[8] = '{64, 1522, 65, 64, 100, 1518, 64, 64};
+    int er_at[6] = '{100, 1521, 1522, 1523, 1530, 1599};
+    int pre_er_at[4] = '{0, 3, 6, 7};
 
     // A frame on the wire across the end of the walk is lost, uncounted
     f = good_frame(400);
@@ -689,7 +737,7 @@ module tb_trunk_mac;
     phy_idle(IPG_BYTES);
     rx_expect(f, RSN_RX_ERROR, M_EXACT, "rx_er in a runt with bad FCS");
 
-    // Oversize ends at byte 1523 while the burst still runs, and is not cut off
+    // Oversize: 1,522 bytes pass and the frame ends with its burst
     f = good_frame(1540);
     fork
       phy_frame(f);
@@ -701,6 +749,43 @@ module tb_trunk_mac;
     f = good_frame(64);
     phy_frame(f);
     rx_expect(f, RSN_OK, M_EXACT, "after oversize");
+
+    // The reason comes from the whole burst: rx_er or a receive reset past byte 1,522
+    // outranks OVERSIZE
+    foreach (er_at[i]) begin
+      f = good_frame(1600);
+      bq_frame(f);
+      bq_er[8+er_at[i]] = 1'b1;
+      phy_send();
+      phy_idle(IPG_BYTES);
+      rx_expect(f, RSN_RX_ERROR, M_FIRST, $sformatf("1600 bytes, rx_er on byte %0d", er_at[i]),
+                1522);
+    end
+    f = good_frame(1600);
+    bq_frame(f);
+    fork
+      phy_send();
+      begin
+        repeat (8 + 1540) @(negedge gmii_rx_clk);
+        rst_rx_n = 1'b0;
+        repeat (70) @(negedge gmii_rx_clk);
+        rst_rx_n = 1'b1;
+      end
+    join
+    phy_idle(IPG_BYTES + 16);
+    rx_expect(f, RSN_RX_RESET, M_FIRST, "1600 bytes, receive reset past byte 1522", 1522);
+    f = good_frame(1600);
+    bq_frame(f);
+    phy_send();
+    repeat (4) @(negedge gmii_rx_clk);
+    rst_rx_n = 1'b0;
+    #(100);
+    rst_rx_n = 1'b1;
+    phy_idle(IPG_BYTES + 16);
+    rx_expect(f, RSN_OVERSIZE, M_FIRST, "1600 bytes, receive reset after the burst", 1522);
+    f = good_frame(64);
+    phy_frame(f);
+    rx_expect(f, RSN_OK, M_EXACT, "after oversize and reset");
 
     // SFD and nothing after it: counted by the port itself as a runt
     bq_clear();
@@ -719,8 +804,35 @@ module tb_trunk_mac;
     phy_idle(IPG_BYTES);
     rx_expect(f, RSN_OK, M_EXACT, "one preamble byte");
 
-    // Ignored bursts: no preamble, garbage before the SFD, SMD-S0, no SFD, rx_er in the
-    // preamble, false carrier
+    // rx_er in the preamble or on the SFD: the frame is passed and ends with RX_ERROR, and an
+    // SFD without bytes is counted by the port
+    foreach (pre_er_at[i]) begin
+      f = good_frame(64 + 20 * i);
+      bq_frame(f);
+      bq_er[pre_er_at[i]] = 1'b1;
+      phy_send();
+      phy_idle(IPG_BYTES);
+      rx_expect(f, RSN_RX_ERROR, M_EXACT, $sformatf("rx_er on preamble byte %0d", pre_er_at[i]));
+    end
+    f = good_frame(64);
+    bq_clear();
+    bq_preamble(1);
+    bq_er[0] = 1'b1;
+    bq_bytes(f);
+    phy_send();
+    phy_idle(IPG_BYTES);
+    rx_expect(f, RSN_RX_ERROR, M_EXACT, "rx_er on the only preamble byte");
+    bq_clear();
+    bq_preamble(7);
+    bq_er[7] = 1'b1;
+    phy_send();
+    phy_idle(IPG_BYTES);
+    mib_expect(MIB_DROP_BASE + RSN_RX_ERROR);
+    rx_expect_none("SFD with rx_er and no bytes");
+    mib_count_check(MIB_DROP_BASE + RSN_RX_ERROR, "SFD with rx_er and no bytes");
+
+    // Ignored bursts: no preamble, garbage before the SFD, SMD-S0, no SFD, rx_er in a
+    // preamble without SFD, false carrier
     f = good_frame(64);
     bq_clear();
     bq_preamble(0);
@@ -745,14 +857,14 @@ module tb_trunk_mac;
     phy_send();
     phy_idle(IPG_BYTES);
     bq_clear();
-    bq_preamble(7);
+    repeat (7) bq_byte(8'h55);
     bq_er[3] = 1'b1;
-    bq_bytes(f);
     phy_send();
     phy_idle(IPG_BYTES);
     repeat (5) phy_drive(8'h0E, 1'b0, 1'b1);
     phy_idle(IPG_BYTES);
     rx_expect_none("ignored bursts");
+    mib_count_check(MIB_DROP_BASE + RSN_RX_ERROR, "ignored bursts");
 
     // Receive disabled: every frame counted by the port as disabled whatever it holds, false
     // carriers still ignored, nothing passed
@@ -785,6 +897,7 @@ module tb_trunk_mac;
     bq_bytes(good_frame(64));
     phy_send();
     phy_idle(IPG_BYTES);
+    mib_expect(MIB_RX_DISABLED);
     rx_expect_none("receive disabled");
     mib_count_check(MIB_RX_DISABLED, "receive disabled");
 
@@ -1187,7 +1300,7 @@ module tb_trunk_mac;
     localparam int MIB_MM_SMD_ERROR = 13;
     localparam bit [7:0] SMD_S0 = 8'hE6;
     int runts = 0;
-    mm_flood = 1'b1;
+    mm_on = 1'b1;
     cfg_mm_disable_verify = 1'b1;
     cfg_mm_enable = 1'b1;
     mib_slow = 1'b1;
@@ -1225,8 +1338,59 @@ module tb_trunk_mac;
     cfg_mm_enable = 1'b0;
     cfg_mm_disable_verify = 1'b0;
     core_cycles(100);
-    mm_flood = 1'b0;
+    mm_on = 1'b0;
     $display("receive flood: %0d bursts, %0d runts", bursts, runts);
+  endtask
+
+  // ---------------------------------------------------------------------------------------
+  // Merge sublayer on: rx_er in the preamble or on the SMD cuts a start fragment or a
+  // continuation as one in its data does, and an SMD-E frame as an SFD frame
+
+  task automatic rx_merge_errors();
+    localparam bit [7:0] SMD_S1 = 8'h4C;
+    localparam bit [7:0] SMD_C1 = 8'h52;
+    localparam bit [7:0] FRAG_CNT0 = 8'hE6;
+    bytes_t f;
+    mm_on = 1'b1;
+    cfg_mm_disable_verify = 1'b1;
+    cfg_mm_enable = 1'b1;
+    core_cycles(100);
+
+    f = good_frame(100);
+    for (int at = 0; at < 9; at++) begin
+      bq_clear();
+      repeat (7) bq_byte(8'h55);
+      bq_byte(SMD_S1);
+      bq_bytes(f);
+      if (at < 8) bq_er[at] = 1'b1;
+      phy_send();
+      phy_idle(IPG_BYTES);
+      frag_expect(1'b0, f, (at < 8) ? RSN_RX_ERROR : RSN_OK,
+                  $sformatf("SMD-S, rx_er on byte %0d", at));
+    end
+    for (int at = 0; at < 9; at++) begin
+      bq_clear();
+      repeat (6) bq_byte(8'h55);
+      bq_byte(SMD_C1);
+      bq_byte(FRAG_CNT0);
+      bq_bytes(f);
+      if (at < 8) bq_er[at] = 1'b1;
+      phy_send();
+      phy_idle(IPG_BYTES);
+      frag_expect(1'b1, f, (at < 8) ? RSN_RX_ERROR : RSN_OK,
+                  $sformatf("SMD-C, rx_er on byte %0d", at));
+    end
+    bq_frame(f);
+    bq_er[7] = 1'b1;
+    phy_send();
+    phy_idle(IPG_BYTES);
+    rx_expect(f, RSN_RX_ERROR, M_EXACT, "SMD-E with rx_er");
+    if (frag_got.size() != 0) fail("merge errors: fragments left over");
+
+    cfg_mm_enable = 1'b0;
+    cfg_mm_disable_verify = 1'b0;
+    core_cycles(100);
+    mm_on = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------------------
@@ -1265,6 +1429,7 @@ module tb_trunk_mac;
     @(posedge init_done);
     tx_sequence(first);
     wait (rx_done);
+    rx_merge_errors();
     rx_flood(6000);
     mib_check("all counter events");
     $display("shaper window: %s", u_window.summary());

@@ -181,27 +181,26 @@ module ts_lane #(
       mark = (smd == SMD_E) ? MARK_EXPRESS : MARK_START;
     end
 
-    // 0: normal, 1: preamble too short, 2: no preamble, 3: rx_er in the preamble
+    // 0: normal, 1: preamble too short, 2: no preamble, 3: rx_er in the preamble or on the
+    // delimiter, which is stamped all the same
     shape = (pick >= 90) ? 1 + int'(rnd(3)) : 0;
-    if (shape != 0) mark = MARK_NONE;
+    if (shape == 1 || shape == 2) mark = MARK_NONE;
 
     if (SPUR) begin
       int fives;
       // the 5 of D5 counts among the fives in front of its D
-      if (shape == 0) fives = (smd == SMD_E) ? 3 + int'(rnd(13)) : 2 + int'(rnd(13));
+      if (shape == 0 || shape == 3) fives = (smd == SMD_E) ? 3 + int'(rnd(13)) : 2 + int'(rnd(13));
       else if (shape == 1) fives = (smd == SMD_E) ? 2 : 1;
       else fives = (smd == SMD_E) ? 1 : 0;
       if (smd == SMD_E) fives = fives - 1;
       err_at = (shape == 3) ? int'(rnd(fives + 1)) : -1;
-      if (shape == 3 && fives == 0) err_at = -1;
       for (int i = 0; i < fives; i++) put_nibble(4'h5, (i == err_at), MARK_NONE);
-      put_byte(smd, 1'b0, mark);
+      put_byte(smd, (err_at == fives), mark);
     end else begin
-      pre = (shape == 0) ? 1 + int'(rnd(7)) : 0;
-      if (shape == 3) pre = 1 + int'(rnd(7));
-      err_at = (shape == 3) ? int'(rnd(pre)) : -1;
+      pre = (shape == 0 || shape == 3) ? 1 + int'(rnd(7)) : 0;
+      err_at = (shape == 3) ? int'(rnd(pre + 1)) : -1;
       for (int i = 0; i < pre; i++) put_byte(8'h55, (i == err_at), MARK_NONE);
-      put_byte(smd, 1'b0, mark);
+      put_byte(smd, (err_at == pre), mark);
     end
 
     data_bytes = 8 + int'(rnd(30));
