@@ -233,7 +233,7 @@ module formal_reassembly (
                         u_ghost.s_valid, u_ghost.s_data, u_ghost.s_end, u_ghost.s_final,
                         u_ghost.s_status});
         l_open : assert (dut.g_port[p].g_present.u_port.ctx_open_q == u_ghost.frame);
-        l_tail : assert (dut.g_port[p].g_present.u_port.ctx_tail_q == u_ghost.over);
+        l_over : assert (dut.g_port[p].g_present.u_port.ctx_over_q == u_ghost.over);
         l_fcnt : assert (dut.g_port[p].g_present.u_port.ctx_fcnt_q == u_ghost.fc);
         l_ccnt : assert (dut.g_port[p].g_present.u_port.ctx_ccnt_q == u_ghost.next_cc);
         l_multi : assert (dut.g_port[p].g_present.u_port.ctx_multi_q == u_ghost.conts);
@@ -251,8 +251,9 @@ module formal_reassembly (
                                !(u_ghost.s_sof && u_ghost.s_end) &&
                                !(u_ghost.s_valid && u_ghost.s_end));
         l_count_max : assert (u_ghost.count <= 11'd1522);
-        l_take_live : assert (!u_ghost.take || (u_ghost.mpkt && u_ghost.frame && !u_ghost.over));
-        l_live_takes : assert (!(u_ghost.mpkt && u_ghost.frame && !u_ghost.over) || u_ghost.take);
+        l_over_full : assert (!u_ghost.over || u_ghost.count == 11'd1522);
+        l_take_live : assert (!u_ghost.take || (u_ghost.mpkt && u_ghost.frame));
+        l_live_takes : assert (!(u_ghost.mpkt && u_ghost.frame) || u_ghost.take);
         l_take_expected : assert (!(u_ghost.take && u_ghost.cur_cont) || u_ghost.cur_expected);
         l_stream_open : assert ((o_end ? 1'b0 : (o_valid || stream_open_q)) ==
                                 (u_ghost.live && u_ghost.count != 11'd0));

@@ -145,7 +145,7 @@ module icn_reassembly_ghost (
 
     // Rule 1: a start fragment aborts the frame that is open and opens its own
     if (s_sof && !s_cont) begin
-      if (frame && !over) begin
+      if (frame) begin
         o_ass_error = 1'b1;
         finish(ICN_RSN_REASSEMBLY);
       end
@@ -175,23 +175,18 @@ module icn_reassembly_ghost (
       end else if (n_cur_expected) begin
         n_next_cc = next_cc + 2'd1;
         n_conts   = 1'b1;
-        n_take    = !over;
+        n_take    = 1'b1;
       end else begin
-        if (!over) begin
-          o_ass_error = 1'b1;
-          finish(ICN_RSN_REASSEMBLY);
-        end
+        o_ass_error = 1'b1;
+        finish(ICN_RSN_REASSEMBLY);
         n_frame = 1'b0;
       end
     end
 
-    // Bytes of a taken fragment, up to the longest frame
+    // Bytes of a taken fragment, up to the longest frame; the frame stays open past it
     if (s_valid && take) begin
       if (count == 11'(FRAME_MAX)) begin
-        o_end    = 1'b1;
-        o_status = ICN_RSN_OVERSIZE;
-        n_over   = 1'b1;
-        n_take   = 1'b0;
+        n_over = 1'b1;
       end else begin
         o_valid = 1'b1;
         o_first = (count == 0);
@@ -210,6 +205,8 @@ module icn_reassembly_ghost (
           if (cut_reason(s_status)) begin
             o_ass_error = 1'b1;
             finish(s_status);
+          end else if (over) begin
+            finish(ICN_RSN_OVERSIZE);
           end else if (s_status == ICN_RSN_RUNT || count < 11'(FRAME_MIN)) begin
             finish(ICN_RSN_RUNT);
           end else if (crc != 32'hDEBB20E3) begin
@@ -225,11 +222,9 @@ module icn_reassembly_ghost (
 
     // Rule 7: a receive reset between mPackets aborts the frame left open
     if (s_end && !mpkt && s_status == ICN_RSN_RX_RESET && frame) begin
-      n_frame = 1'b0;
-      if (!over) begin
-        o_ass_error = 1'b1;
-        finish(ICN_RSN_REASSEMBLY);
-      end
+      n_frame     = 1'b0;
+      o_ass_error = 1'b1;
+      finish(ICN_RSN_REASSEMBLY);
     end
   end
 
@@ -267,6 +262,6 @@ module icn_reassembly_ghost (
     end
   end
 
-  assign live = frame && !over;
+  assign live = frame;
 
 endmodule

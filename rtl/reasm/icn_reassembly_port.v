@@ -3,6 +3,8 @@
 // cycle before its first byte can arrive, and its bytes pass only when both are the expected
 // ones. The frame is checked like an eMAC frame when its final fragment ends, and a frame
 // that ends before any byte was passed is reported as an event instead of a stream frame.
+// Bytes past the longest frame are not passed, but the frame stays open until its own end,
+// so a cut or abort that comes later still decides its reason.
 
 module icn_reassembly_port (
     input wire clk,
@@ -84,10 +86,9 @@ module icn_reassembly_port (
     end
   end
 
-  // Context. A frame in its tail has already ended with OVERSIZE, and the rest of its
-  // fragments are swallowed with their counts still checked.
+  // Context
   reg                 ctx_open_q;
-  reg                 ctx_tail_q;
+  reg                 ctx_over_q;
   reg [          1:0] ctx_fcnt_q;
   reg [          1:0] ctx_ccnt_q;
   reg                 ctx_multi_q;
@@ -108,7 +109,6 @@ module icn_reassembly_port (
       .crc_out(ctx_crc_next)
   );
 
-  wire ctx_live = ctx_open_q && !ctx_tail_q;
   wire ctx_passed = (ctx_len_q != LEN_ZERO);
   wire ctx_counts_ok = (in_fcnt_q == ctx_fcnt_q) && (in_ccnt_q == ctx_ccnt_q);
 
@@ -120,6 +120,7 @@ module icn_reassembly_port (
   reg [4:0] ctx_end_status;
   always @(*) begin
     if (in_abort) ctx_end_status = in_status_q;
+    else if (ctx_over_q) ctx_end_status = ICN_RSN_OVERSIZE;
     else if (in_status_q == ICN_RSN_RUNT || ctx_len_q < LEN_MIN) ctx_end_status = ICN_RSN_RUNT;
     else if (ctx_crc_q != CRC_RESIDUE) ctx_end_status = ICN_RSN_FCS;
     else ctx_end_status = ICN_RSN_OK;
@@ -128,7 +129,7 @@ module icn_reassembly_port (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_open_q     <= 1'b0;
-      ctx_tail_q     <= 1'b0;
+      ctx_over_q     <= 1'b0;
       ctx_fcnt_q     <= 2'd0;
       ctx_ccnt_q     <= 2'd0;
       ctx_multi_q    <= 1'b0;
@@ -161,8 +162,8 @@ module icn_reassembly_port (
         pkt_active_q <= 1'b1;
 
         if (!in_cont_q) begin
-          // start fragment: abort a live frame, open the new one
-          if (ctx_live) begin
+          // start fragment: abort an open frame, open the new one
+          if (ctx_open_q) begin
             ev_ass_error <= 1'b1;
             if (ctx_passed) begin
               prx_end    <= 1'b1;
@@ -173,7 +174,7 @@ module icn_reassembly_port (
             end
           end
           ctx_open_q  <= 1'b1;
-          ctx_tail_q  <= 1'b0;
+          ctx_over_q  <= 1'b0;
           ctx_fcnt_q  <= in_fcnt_q;
           ctx_ccnt_q  <= 2'd0;
           ctx_multi_q <= 1'b0;
@@ -190,17 +191,15 @@ module icn_reassembly_port (
           end else if (ctx_counts_ok) begin
             ctx_ccnt_q  <= ctx_ccnt_q + 2'd1;
             ctx_multi_q <= 1'b1;
-            pkt_pass_q  <= !ctx_tail_q;
+            pkt_pass_q  <= 1'b1;
           end else begin
-            if (!ctx_tail_q) begin
-              ev_ass_error <= 1'b1;
-              if (ctx_passed) begin
-                prx_end    <= 1'b1;
-                prx_status <= ICN_RSN_REASSEMBLY;
-              end else begin
-                ev_drop        <= 1'b1;
-                ev_drop_reason <= ICN_RSN_REASSEMBLY;
-              end
+            ev_ass_error <= 1'b1;
+            if (ctx_passed) begin
+              prx_end    <= 1'b1;
+              prx_status <= ICN_RSN_REASSEMBLY;
+            end else begin
+              ev_drop        <= 1'b1;
+              ev_drop_reason <= ICN_RSN_REASSEMBLY;
             end
             ctx_open_q <= 1'b0;
             pkt_pass_q <= 1'b0;
@@ -210,11 +209,7 @@ module icn_reassembly_port (
       end else if (in_valid_q) begin
         if (pkt_pass_q) begin
           if (ctx_len_q == LEN_MAX) begin
-            // one byte too many: end the frame now and swallow the rest of it
-            prx_end    <= 1'b1;
-            prx_status <= ICN_RSN_OVERSIZE;
-            ctx_tail_q <= 1'b1;
-            pkt_pass_q <= 1'b0;
+            ctx_over_q <= 1'b1;
           end else begin
             prx_valid <= 1'b1;
             prx_data  <= in_data_q;
@@ -241,20 +236,15 @@ module icn_reassembly_port (
           end
           if (ctx_end_status == ICN_RSN_OK && ctx_multi_q) ev_ass_ok <= 1'b1;
 
-        end else if (pkt_active_q && ctx_open_q && ctx_tail_q && in_frame_end) begin
-          ctx_open_q <= 1'b0;
-
         end else if (!pkt_active_q && ctx_open_q && in_status_q == ICN_RSN_RX_RESET) begin
           // receive reset between mPackets
-          if (!ctx_tail_q) begin
-            ev_ass_error <= 1'b1;
-            if (ctx_passed) begin
-              prx_end    <= 1'b1;
-              prx_status <= ICN_RSN_REASSEMBLY;
-            end else begin
-              ev_drop        <= 1'b1;
-              ev_drop_reason <= ICN_RSN_REASSEMBLY;
-            end
+          ev_ass_error <= 1'b1;
+          if (ctx_passed) begin
+            prx_end    <= 1'b1;
+            prx_status <= ICN_RSN_REASSEMBLY;
+          end else begin
+            ev_drop        <= 1'b1;
+            ev_drop_reason <= ICN_RSN_REASSEMBLY;
           end
           ctx_open_q <= 1'b0;
         end

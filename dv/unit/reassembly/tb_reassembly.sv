@@ -229,21 +229,18 @@ module tb_reassembly;
       outcome(reason);
     endfunction
 
-    // bytes of a fragment that belongs to the live frame, then its end
+    // bytes of a fragment that belongs to the open frame, then its end; bytes past the
+    // longest frame are dropped and the frame stays open
     function void take(mpkt_t m);
       foreach (m.data[i]) begin
-        if (bytes.size() == FRAME_MAX) begin
-          outcome(ICN_RSN_OVERSIZE);
-          over = 1;
-          break;
-        end
-        bytes.push_back(m.data[i]);
+        if (bytes.size() == FRAME_MAX) over = 1;
+        else bytes.push_back(m.data[i]);
       end
       if (!(m.final_frag || m.status != ICN_RSN_OK)) return;
       open = 0;
-      if (over) return;
       if (m.status inside {ICN_RSN_RX_RESET, ICN_RSN_JABBER, ICN_RSN_RX_TIMEOUT, ICN_RSN_RX_ERROR})
         abort(m.status);
+      else if (over) outcome(ICN_RSN_OVERSIZE);
       else if (m.status == ICN_RSN_RUNT || bytes.size() < 64) outcome(ICN_RSN_RUNT);
       else if (!fcs_good(bytes)) outcome(ICN_RSN_FCS);
       else begin
@@ -255,13 +252,13 @@ module tb_reassembly;
     function void step(mpkt_t m);
       if (m.lone) begin
         if (m.status == ICN_RSN_RX_RESET && open) begin
-          if (!over) abort(ICN_RSN_REASSEMBLY);
+          abort(ICN_RSN_REASSEMBLY);
           open = 0;
         end
         return;
       end
       if (!m.cont) begin
-        if (open && !over) abort(ICN_RSN_REASSEMBLY);
+        if (open) abort(ICN_RSN_REASSEMBLY);
         open = 1;
         over = 0;
         fc = m.fcnt;
@@ -277,16 +274,12 @@ module tb_reassembly;
         return;
       end
       if (m.fcnt != fc || m.ccnt != next_cc) begin
-        if (!over) abort(ICN_RSN_REASSEMBLY);
+        abort(ICN_RSN_REASSEMBLY);
         open = 0;
         return;
       end
       next_cc++;
       multi = 1;
-      if (over) begin
-        if (m.final_frag || m.status != ICN_RSN_OK) open = 0;
-        return;
-      end
       take(m);
     endfunction
   endclass
@@ -352,6 +345,9 @@ module tb_reassembly;
   byte unsigned got[NP][$];
   int delivered[NP];
   int status_seen[32];
+  int last_status[NP];
+  int last_bytes[NP];
+  int prev_status[NP];
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -383,6 +379,9 @@ module tb_reassembly;
             end
           end
           status_seen[prx_status[5*p+:5]]++;
+          prev_status[p] = last_status[p];
+          last_status[p] = int'(prx_status[5*p+:5]);
+          last_bytes[p]  = got[p].size();
           delivered[p]++;
           got[p].delete();
         end
@@ -647,6 +646,15 @@ module tb_reassembly;
         list[i].final_frag = 1'($urandom());
       end
       F_BAD_MCRC: list[$urandom_range(0, list.size() - 2)].final_frag = 1'b1;
+      F_OVERSIZE: begin
+        // now and then a cut at the end, which outranks the length
+        case ($urandom_range(0, 5))
+          0: list[list.size()-1].status = ICN_RSN_RX_ERROR;
+          1: list[list.size()-1].status = ICN_RSN_JABBER;
+          2: list[list.size()-1].status = ICN_RSN_RUNT;
+          default: ;
+        endcase
+      end
       F_EMPTY_FRAGMENT: begin
         mpkt_t e = new();
         int i = $urandom_range(0, list.size() - 1);
@@ -773,6 +781,8 @@ module tb_reassembly;
     byte unsigned f[$];
     mpkt_t a[$], b[$], c[$];
     int d0;
+    bit [4:0] cut_reasons[4] = '{ICN_RSN_RX_ERROR, ICN_RSN_JABBER, ICN_RSN_RX_TIMEOUT,
+                                 ICN_RSN_RX_RESET};
 
     // Final fragment of a preempted frame lost, nothing preemptable after it
     mark(0);
@@ -862,7 +872,8 @@ module tb_reassembly;
     check(delta(3, ICN_MIB_DROP_BASE + ICN_RSN_REASSEMBLY) == 1, "empty abort: REASSEMBLY drop");
     check(delta(3, ICN_MIB_MM_FRAG_RX) == 1, "empty abort: continuation counted");
 
-    // Oversize over three fragments, the rest of the frame swallowed
+    // Oversize over three fragments: 1,522 bytes pass and the frame ends with its final
+    // fragment
     mark(12);
     d0 = delivered[12];
     make_frame(1600, f);
@@ -870,9 +881,56 @@ module tb_reassembly;
     foreach (c[i]) send(12, c[i]);
     wait_idle();
     check(delivered[12] == d0 + 1, "oversize: one frame ended");
+    check(last_status[12] == ICN_RSN_OVERSIZE && last_bytes[12] == FRAME_MAX,
+          $sformatf("oversize: status %0d after %0d bytes", last_status[12], last_bytes[12]));
     check(delta(12, ICN_MIB_MM_FRAG_RX) == 2 && delta(12, ICN_MIB_MM_SMD_ERROR) == 0,
           "oversize: later fragments are part of the frame");
     check(delta(12, ICN_MIB_MM_ASS_ERROR) == 0, "oversize: not an assembly error");
+
+    // A 1,600-byte frame as a start fragment of 1,000 bytes and a continuation of 600, cut
+    // at its end: the cut outranks the length and aborts the frame
+    foreach (cut_reasons[k]) begin
+      mark(13);
+      d0 = delivered[13];
+      make_frame(1600, f);
+      split(13, f, 2, c);
+      c[0].data = f[0:999];
+      c[1].data = f[1000:1599];
+      c[1].status = cut_reasons[k];
+      foreach (c[i]) send(13, c[i]);
+      wait_idle();
+      check(delivered[13] == d0 + 1 && last_status[13] == cut_reasons[k] &&
+            last_bytes[13] == FRAME_MAX,
+            $sformatf("oversize cut with %0d: status %0d after %0d bytes", cut_reasons[k],
+                      last_status[13], last_bytes[13]));
+      check(delta(13, ICN_MIB_MM_ASS_ERROR) == 1,
+            $sformatf("oversize cut with %0d: one reassembly error", cut_reasons[k]));
+    end
+
+    // An oversize frame left open is still aborted by a start fragment, and by a continuation
+    // with a wrong count
+    for (int k = 0; k < 2; k++) begin
+      mark(12);
+      d0 = delivered[12];
+      make_frame(1600, f);
+      split(12, f, 3, c);
+      c[0].data = f[0:999];
+      c[1].data = f[1000:1599];
+      c[1].final_frag = 1'b0;
+      c[2].data.delete();
+      c[2].ccnt = 2'd3;
+      send(12, c[0]);
+      send(12, c[1]);
+      if (k == 1) send(12, c[2]);
+      make_frame(100, f);
+      split(12, f, 1, b);
+      send(12, b[0]);
+      wait_idle();
+      check(delivered[12] == d0 + 2, $sformatf("open oversize %0d: two frames ended", k));
+      check(prev_status[12] == ICN_RSN_REASSEMBLY && delta(12, ICN_MIB_MM_ASS_ERROR) == 1,
+            $sformatf("open oversize %0d: ended with %0d, not aborted", k, prev_status[12]));
+      check(last_status[12] == ICN_RSN_OK, $sformatf("open oversize %0d: next frame lost", k));
+    end
   endtask
 
   initial begin
