@@ -137,8 +137,34 @@ Signal         Width  Meaning
 Bytes may come on consecutive cycles. Every frame has at least one byte before its end strobe,
 so a frame that the MAC discards before its first byte (a disabled or cut-off port) never
 reaches the writer and is counted by the MAC itself. An OK frame has a good FCS and a length
-from 64 to 1,522 bytes. The MAC stops passing bytes of a frame that grows past 1,522 bytes and
-ends it at once with ``ICN_RSN_OVERSIZE``. Preamble and SFD are not passed.
+from 64 to 1,522 bytes. Preamble and SFD are not passed.
+
+In a spur or trunk port the codec (``icn_spur_mac_rx`` or ``icn_trunk_mac_rx``) finds the
+delimiter in the receive FIFO's entries, and the frame check (``icn_mac_fcs_check``) turns the
+bytes after an SFD into this stream. The frame check decides the status when the burst ends, in
+the order of the interface specification, so everything in the burst counts:
+
+* Bytes past the 1,522nd are not passed, but the frame stays open until its burst ends. An
+  ``rx_er``, a receive reset, a jabber cut-off or a receive timeout after byte 1,522 therefore
+  still wins over ``OVERSIZE``. A trunk has no guard, so a frame whose ``rx_dv`` never falls
+  holds its cells until the port's receive reset.
+* The codecs match preamble and delimiter by their values, also where ``rx_er`` is high. An
+  ``rx_er`` anywhere from the first preamble symbol to the delimiter comes out on the codec's
+  ``rx_err`` with ``rx_sof``, and the frame check, or the merge sublayer for SMD-S and SMD-C,
+  treats it like an ``rx_er`` on the first data byte. Such a frame passes its bytes and ends with
+  ``RX_ERROR``. A delimiter whose value is damaged still makes a false carrier, and the receive
+  timestamp capture finds the same delimiters as the codec.
+* A jabber cut-off or receive timeout before the delimiter makes the spur codec send an
+  ``rx_end`` with that reason but without ``rx_sof``, and skip the rest of the burst. The frame
+  check counts this bare end on its drop event, the path it already uses for a frame ended
+  before its first byte, so nothing reaches the writer. The guard blocks receive in the same
+  cycle as its cut reaches the frame check, so the check judges a bare end by the receive
+  permission of the cycle before. A cut while receive is disabled or already cut off therefore
+  counts as ``RX_DISABLED``, and the cut that blocks the port counts as ``JABBER``.
+
+For example, a 1,600-byte frame on a trunk with ``rx_er`` on its byte 1,530 passes 1,522 bytes
+and ends with ``RX_ERROR`` when ``rx_dv`` falls, and a spur burst of 60 preamble bytes at a
+``JABBER_LIMIT`` of 40 counts ``RX_CUTOFF`` and a ``JABBER`` drop and passes nothing.
 
 The host port drives the same stream, and its writer also takes a destination mask and class
 (``rx_dir_mask``, ``rx_dir_class``), sampled with ``rx_first``.
@@ -580,9 +606,9 @@ run over the bytes passed, and a fragment that ends with ``frag_final`` or a sta
 OK ends the frame with the status the eMAC check would give. We settled these cases that the
 rules leave open:
 
-* Byte 1,523 ends the frame with ``OVERSIZE`` at once. The context stays open and swallows the
-  rest of the frame's fragments, still checking their counts and counting ``MM_FRAG_RX``, but
-  counts nothing more for that frame.
+* Bytes past the 1,522nd are not passed, and the frame stays open until its last fragment
+  ends it with ``OVERSIZE``, unless that fragment was cut, whose reason wins. An oversize frame
+  is aborted as ``REASSEMBLY`` by rules 1, 2 and 7 like any other open frame.
 * A fragment cut with ``RX_ERROR``, ``JABBER``, ``RX_TIMEOUT`` or ``RX_RESET`` aborts its frame
   and counts ``MM_ASS_ERROR``, even when the frame was a single mPacket. ``RUNT`` (a burst that
   ends between nibbles) ends the frame as a runt and is not an abort.
@@ -1123,15 +1149,16 @@ A continuation needs its fragment count byte as well, 4 byte times (12.8 cycles)
 codec needs two preamble nibbles and the two nibbles of the delimiter, and one idle nibble, so a
 burst takes 5 nibbles (200 ns, 80 cycles) and a continuation 7 (112 cycles).
 
-A burst counts at the port (a runt, ``RX_DISABLED``, or ``MM_SMD_ERROR`` for an unknown delimiter
-or count byte) or at the reassembly unit, never at both. The port raises one event per burst. The
-reassembly unit raises at most two at the start of an mPacket and two at its end, but the worst
-steady pattern is the orphan continuation, which gives ``MM_FRAG_RX`` and ``MM_SMD_ERROR`` every
-4 byte times. Two events of one kind in one mPacket (``MM_ASS_ERROR`` at the start and at a cut
-end) need a frame opened by the mPacket before, so no kind rises more than once every 3 byte
-times on average. Transmit events come at most once per mPacket the port sends (84 byte times at
-least), and ``MM_HOLD`` at most once per gate event, which the gate walker steps no faster than
-every 8 cycles, so they are far below the receive figures.
+A burst counts at the port (a runt, ``RX_DISABLED``, an ``RX_ERROR`` delimiter without bytes, a cut
+before the delimiter, or ``MM_SMD_ERROR`` for an unknown delimiter or count byte) or at the
+reassembly unit, never at both. The port raises one event per burst. The reassembly unit raises at
+most two at the start of an mPacket and two at its end, but the worst steady pattern is the orphan
+continuation, which gives ``MM_FRAG_RX`` and ``MM_SMD_ERROR`` every 4 byte times. Two events of one
+kind in one mPacket (``MM_ASS_ERROR`` at the start and at a cut end) need a frame opened by the
+mPacket before, so no kind rises more than once every 3 byte times on average. Transmit events come
+at most once per mPacket the port sends (84 byte times at least), and ``MM_HOLD`` at most once per
+gate event, which the gate walker steps no faster than every 8 cycles, so they are far below the
+receive figures.
 
 =============================  ========================  ====================
 Figure                         Trunk                     Spur

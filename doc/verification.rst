@@ -215,22 +215,31 @@ Test                 What it checks
                      shaper window of every burst (``sts_tx_active`` from the first preamble lane
                      to the last FCS lane on the pins, at most 15 ns late at either end and
                      within 5 ns of the burst's length), after an idle line and back to back;
-                     then a flood of 1,500 bursts of 5 nibbles as in ``unit-trunk_mac``
+                     ``rx_er`` on a preamble or SFD nibble, a jabber cut-off and a receive
+                     timeout before the SFD (as ``RX_DISABLED`` while receive is off) and after
+                     byte 1,522, ``rx_er`` past byte 1,522; then, with the merge sublayer
+                     enabled, ``rx_er`` in the preamble, SMD or count byte of start fragments
+                     and continuations, and a flood of 1,500 bursts of 5 nibbles as in
+                     ``unit-trunk_mac``
 ``unit-trunk_mac``   the trunk port with the merge sublayer disabled: codec, FCS, resets, a
                      transmit reset released while the transmit clock is stopped, and the shaper
-                     window as in ``unit-spur_mac``; then, with the merge sublayer enabled, a
-                     flood of 6,000 bursts of 3 byte times (runts, bad SMDs, start fragments,
-                     receive switched off and on) while the event port takes each event only
-                     after 38 cycles, every count checked
+                     window as in ``unit-spur_mac``; ``rx_er`` on bytes 100 to 1,599 of a
+                     1,600-byte frame, a receive reset past byte 1,522 and one four clocks after
+                     the burst, ``rx_er`` on a preamble byte or the SFD; then, with the merge
+                     sublayer enabled, ``rx_er`` in the preamble, SMD or count byte of start
+                     fragments and continuations and on an SMD-E, and a flood of 6,000 bursts of
+                     3 byte times (runts, bad SMDs, start fragments, receive switched off and
+                     on) while the event port takes each event only after 38 cycles, every count
+                     checked
 ``unit-bqm``         29 clients, arbiter bounds under a storm, allocator, queues, reference counts,
                      flush, admission with ``QUEUE_MAX_SDU``, head lengths
 ``unit-bqm_pick``    the registered pick under hold patterns of one to three cycles in four and a
                      random enable, the share of every client and its wait in grants to others
 ``unit-ts``          timestamps on 8 spur and 3 trunk lanes with random line clock phase, up to
                      100 ppm offset and random PHY latencies, each within one core cycle of the
-                     modeled SFD edge; the receive store, transmit tracking and FIFO, with
-                     frames taken while the other path's delimiter is pending; pMAC frames
-                     sent with an SFD
+                     modeled SFD edge, also after ``rx_er`` in the preamble or on the
+                     delimiter; the receive store, transmit tracking and FIFO, with frames taken
+                     while the other path's delimiter is pending; pMAC frames sent with an SFD
 ``unit-stream_id``   8,809 lookups against a table model with entries rewritten under lookups
 ``unit-frer``        about 343,000 frames against a model of the vector recovery algorithm: wrap
                      with out-of-order duplicates, the tick meeting a frame of its function at 16
@@ -267,12 +276,13 @@ Test                 What it checks
                      duplicated and reordered fragments, bad counts, starts while open, orphan
                      continuations, lost finals and lost starts, cut and runt mPackets, empty
                      fragments, oversize, bad FCS), every byte and counter against a transaction
-                     model, the three reassembly counterexamples of the merge link model, a
-                     stalled event port, a core reset with frames open, a layout-size copy, and
-                     a flood of empty and one-byte mPackets raising every event kind on all 14
-                     ports at once (an mPacket every 10 cycles on a trunk and every 80 on a
-                     spur) for 211,000 cycles while the event port takes each event only after
-                     38 cycles
+                     model, the three reassembly counterexamples of the merge link model, oversize
+                     frames cut at their end or aborted by a start fragment or a bad count after
+                     byte 1,522, a stalled event port, a core reset with frames open, a
+                     layout-size copy, and a flood of empty and one-byte mPackets raising every
+                     event kind on all 14 ports at once (an mPacket every 10 cycles on a trunk and
+                     every 80 on a spur) for 211,000 cycles while the event port takes each event
+                     only after 38 cycles
 ``unit-qci``         the region 11 map with reset values, masks and pslverr cases, filter match
                      order and wildcards, each Qci drop reason, the blocked, invalid-rx and
                      octets-exceeded latches and their clears, filter counters, IPV classes, and
