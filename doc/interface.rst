@@ -116,34 +116,37 @@ Frames
 A frame on the line is a preamble, the SFD (D5), 64 to 1,522 bytes from the destination address
 to the FCS, and an idle gap. The receiver accepts any preamble of at least one 55 byte, or of
 two 5 nibbles on MII, before the SFD. Bytes before the SFD that are not preamble make the burst
-a false carrier, which is ignored and not counted. A burst that ends before its SFD is ignored.
+a false carrier, which is ignored and not counted. A burst whose ``rx_dv`` falls before its SFD
+is ignored.
 
 The transmitter sends seven 55 bytes, the SFD, the frame, and keeps at least 12 idle byte times
 between frames. The FCS is the IEEE 802.3 CRC-32 over the frame.
 
-A received frame is discarded and counted at its ingress port when:
+A received frame is discarded and counted at its ingress port when one of these holds, and the
+first row that matches gives the reason:
 
 ===============  ===================================================================
 Reason           Condition
 ===============  ===================================================================
-``FCS``          the FCS is wrong, and none of the reasons below applies
-``RUNT``         fewer than 64 bytes after the SFD, or a burst that ends on a nibble
-                 boundary that is not a byte boundary
-``OVERSIZE``     more than 1,522 bytes after the SFD
-``RX_ERROR``     ``rx_er`` high while ``rx_dv`` is high
+``RX_DISABLED``  receive is disabled or cut off for the port
+``RX_RESET``     the port's receive domain was reset in mid-frame
 ``JABBER``       cut off by the jabber guard
 ``RX_TIMEOUT``   cut off by the receive timeout
-``RX_RESET``     the port's receive domain was reset in mid-frame
-``RX_DISABLED``  receive is disabled or cut off for the port
+``RX_ERROR``     ``rx_er`` high while ``rx_dv`` is high, preamble and SFD included
+``OVERSIZE``     more than 1,522 bytes after the SFD
+``RUNT``         fewer than 64 bytes after the SFD, or a burst that ends on a nibble
+                 boundary that is not a byte boundary
+``FCS``          the FCS is wrong
 ===============  ===================================================================
 
-The first matching row of this order wins: ``RX_DISABLED``, ``RX_RESET``, ``JABBER``,
-``RX_TIMEOUT``, ``RX_ERROR``, ``OVERSIZE``, ``RUNT``, ``FCS``. ``RX_DISABLED`` is decided when the
-frame starts, so a frame that starts while receive is disabled or cut off is counted that way
-whatever its content. A frame already being received when software disables receive is dropped
-as ``RX_DISABLED`` too if its header is parsed after the write, which happens up to 2 us after
-its 64th byte. The host port's receive enable drops injected frames the same way, an injected frame starting
-with its ``HOST_TX_CTRL`` write. A frame that passes all of these but finds no free cell is dropped as
+The reason is decided from the whole burst, also for a frame longer than 1,522 bytes, whose bytes
+past the 1,522nd are not stored. An ``rx_er`` among those bytes, for example, makes the frame
+``RX_ERROR`` rather than ``OVERSIZE``. ``RX_DISABLED`` is decided when the frame starts, so a
+frame that starts while receive is disabled or cut off is counted that way whatever its content. A
+frame already being received when software disables receive is dropped as ``RX_DISABLED`` too if
+its header is parsed after the write, which happens up to 2 us after its 64th byte. The host
+port's receive enable drops injected frames the same way, an injected frame starting with its
+``HOST_TX_CTRL`` write. A frame that passes all of these but finds no free cell is dropped as
 ``NO_BUFFER``, and its forwarding is not looked at.
 
 Forwarding
@@ -524,14 +527,19 @@ and a preemptable MAC (pMAC). The host port has none. Traffic classes are expres
 preemptable by the port's ``PORT_PREEMPT`` mask. While preemption is active on a port, its
 express classes are sent by the eMAC and its preemptable classes by the pMAC, and an express
 frame interrupts a preemptable one at the next legal point. While preemption is not active,
-every class is sent by the eMAC as an ordinary frame.
+every frame chosen is sent by the eMAC as an ordinary frame.
 
 Preemption is enabled per port by ``PORT_MM_CTRL`` bit 0. It becomes active when verification
 succeeds, or at once when ``disableVerify`` (bit 1) is set. A transmit reset, a watchdog cut-off
-or a transmit disable makes it inactive, and verification starts again from initial when
-transmit comes back up. Clearing the enable stops everything, and setting it starts
-verification from initial. Clearing ``disableVerify`` while enabled also starts verification
-from initial.
+or a transmit disable makes it inactive, and verification starts again from initial when transmit
+comes back up. Clearing the enable ends verification and makes preemption inactive, and setting it
+starts verification from initial. Clearing ``disableVerify`` while enabled also starts
+verification from initial.
+
+A frame of a class is never chosen on either path while an earlier frame of the same class is
+open (chosen and not yet ended) on the other. Clearing the enable, or making a class express,
+therefore lets a frame of that class that is open between its fragments finish with its
+continuations before any later frame of its class.
 
 Delimiters
 ~~~~~~~~~~
@@ -590,11 +598,12 @@ the express reader's start-up come in between. On a trunk a cut can therefore co
 byte times after the class is offered.
 
 Between mPackets, express frames go first. An express frame whose class meets rules 1 to 4 of
-"Scheduled traffic" before the gap after the previous mPacket ends is sent ahead of a
-continuation and ahead of a new preemptable frame. A second express frame that arrives while
-the first is on the wire therefore follows it directly, and never waits for a continuation as
-well. The choice is made within 20 ns after the gap ends. An express frame that comes later
-waits for the preemptable mPacket that has started, and cuts it by the rule above.
+"Scheduled traffic" before the gap after the previous mPacket ends, and has no earlier frame of
+its class open on the pMAC, is sent ahead of a continuation and ahead of a new preemptable frame.
+A second express frame that arrives while the first is on the wire therefore follows it directly,
+and never waits for the continuation of a frame of another class as well. The choice is made
+within 20 ns after the gap ends. An express frame that comes later waits for the preemptable
+mPacket that has started, and cuts it by the rule above.
 
 A frame of fewer than ``64 * (1 + addFragSize) + 60`` bytes is never preempted. A remainder of
 up to ``64 * addFragSize + 123`` bytes cannot be split. The longest wait for the wire that an
@@ -606,6 +615,8 @@ that is due goes before every frame chosen after it became due, express frames i
 express frame that meets one waits up to 84 byte times more (67.2 us on a spur). The bound does
 not hold in that case, which arises only while either side verifies. A frame already chosen for
 the express path when the verify or respond became due starts first (see "Fit check and hold").
+Nor does the bound hold for a frame of a class that has just been made express, which waits for an
+open frame of its class to finish.
 
 Hold is asserted by the scheduled-traffic unit. While it is asserted the fragment on the wire
 ends at the next legal point, and no preemptable frame or continuation starts. Each rise of
@@ -1044,10 +1055,13 @@ nothing more. Writing 1 to ``PORT_REENABLE`` bit 0 restores receive from the nex
 counts ``RX_REENABLE``. A re-enable while ``rx_dv`` is still high waits for it to fall.
 ``PORT_STATUS`` bit 0 clears at the write.
 
-The receive timeout ends a frame when no nibble arrives for ``RX_TIMEOUT`` core cycles in
-mid-frame, which happens when the PHY's receive clock stops. While the clock runs with
+The receive timeout ends a burst when no nibble arrives for ``RX_TIMEOUT`` core cycles while it
+is in progress, which happens when the PHY's receive clock stops. While the clock runs with
 ``rx_dv`` high, nibbles keep arriving and only the jabber guard applies. The frame is discarded as
 ``RX_TIMEOUT``. Receive is not cut off.
+
+A jabber cut-off or receive timeout before the SFD discards the burst as ``JABBER`` or
+``RX_TIMEOUT``, and the rest of the burst is ignored.
 
 Trunks have no receive timeout: a trunk frame whose clock stops simply resumes or is ended by
 its receive reset.
@@ -1133,7 +1147,8 @@ in bytes without FCS (60 to 1,518), then ``ceil(length / 4)`` words to ``HOST_TX
 of the frame in bits 7:0. After the last word the host port appends the FCS and injects the
 frame. It goes to exactly the ports of its mask, except port 14 itself, is admitted like any
 other frame, and is never edited. A copy for a port that is not present is counted as
-``PORT_DOWN``. Injected frames count as received frames of port 14. A ``HOST_TX_CTRL`` length
+``PORT_DOWN``. An injected frame whose mask names no port but 14 is dropped with ``NO_DEST`` at
+port 14. Injected frames count as received frames of port 14. A ``HOST_TX_CTRL`` length
 outside 60 to 1,518 returns ``pslverr`` and starts nothing. The host port has no transmit
 counters, and software counts the frames it extracts. ``HOST_TX_STATUS`` bit 0 is set while a frame is being written or injected. Writing
 ``HOST_TX_CTRL`` while it is set, or more data words than the length needs, returns
