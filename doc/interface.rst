@@ -539,7 +539,8 @@ verification from initial.
 A frame of a class is never chosen on either path while an earlier frame of the same class is
 open (chosen and not yet ended) on the other. Clearing the enable, or making a class express,
 therefore lets a frame of that class that is open between its fragments finish with its
-continuations before any later frame of its class.
+continuations before any later frame of its class. Those continuations still wait while hold is
+asserted, and the later frames of the class wait with them.
 
 Delimiters
 ~~~~~~~~~~
@@ -698,8 +699,11 @@ A fragment is refused, and its open frame aborted, in these cases:
    are neither a good mCRC nor part of a good frame FCS ends the frame, which then fails its FCS
    and is counted as ``FCS``. This is not an abort and counts no ``MM_ASS_ERROR``.
 #. A jabber cut-off, a receive timeout, ``rx_er`` or a receive reset in a fragment aborts the open
-   frame with that reason (``JABBER``, ``RX_TIMEOUT``, ``RX_ERROR``, ``RX_RESET``). A burst that
-   ends between nibbles ends the frame as ``RUNT``, which is not an abort. A receive reset is in
+   frame with that reason (``JABBER``, ``RX_TIMEOUT``, ``RX_ERROR``, ``RX_RESET``). ``rx_er`` in
+   the preamble, on the SMD or on the fragment count byte counts as ``rx_er`` in the fragment, so a
+   start fragment with it opens its frame and aborts it at once, and a verify or respond with it
+   is not answered. A burst that ends between nibbles ends the frame as ``RUNT``, which is not an
+   abort. A receive reset is in
    the fragment while the fragment's end has not yet crossed the receive FIFO, as given under
    "Resets". For example, on a spur a reset one receive clock cycle after ``rx_dv`` falls at the
    end of a non-final fragment aborts the frame as ``RX_RESET``, and a reset 2 us after the fall
@@ -709,9 +713,8 @@ A fragment is refused, and its open frame aborted, in these cases:
 
 An aborted frame is never delivered. Each aborted frame counts ``MM_ASS_ERROR`` once as well as
 its drop reason, each frame reassembled from two or more mPackets with a good FCS counts
-``MM_ASS_OK``, and each SMD-C mPacket with a valid fragment count byte counts ``MM_FRAG_RX``, whether it is
-accepted or refused. Each continuation sent
-counts ``MM_FRAG_TX``. A receive disabled or cut off port drops a start fragment as
+``MM_ASS_OK``, and each SMD-C mPacket with a valid fragment count byte counts ``MM_FRAG_RX``,
+whether it is accepted or refused. Each continuation sent counts ``MM_FRAG_TX``. A receive disabled or cut off port drops a start fragment as
 ``RX_DISABLED`` and drops the continuations of a frame it did not open without counting them,
 in ``MM_FRAG_RX`` or anywhere else.
 
@@ -1061,7 +1064,12 @@ is in progress, which happens when the PHY's receive clock stops. While the cloc
 ``RX_TIMEOUT``. Receive is not cut off.
 
 A jabber cut-off or receive timeout before the SFD discards the burst as ``JABBER`` or
-``RX_TIMEOUT``, and the rest of the burst is ignored.
+``RX_TIMEOUT``, and the rest of the burst is ignored. Such a burst on a port whose receive was
+disabled or cut off in the cycle before is counted as ``RX_DISABLED`` instead, the first row of
+the table in "Frames". A cut-off or timeout before an SMD-C is counted at the port and leaves an
+open preemptable frame open, and the next continuation decides its fate. A burst whose delimiter
+is neither a valid SFD nor, with the merge sublayer enabled, a valid SMD is a false carrier and is
+not counted, even with ``rx_er``.
 
 Trunks have no receive timeout: a trunk frame whose clock stops simply resumes or is ended by
 its receive reset.
@@ -1072,7 +1080,11 @@ progress is abandoned with ``tx_er``, the transmit FIFO is flushed through its r
 ``TX_CUTOFF`` is counted and its interrupt status is set. The port is then down: its queued
 frames are flushed and counted as ``PORT_DOWN``, and frames forwarded to it are counted the same
 way, until ``PORT_REENABLE`` bit 1 is written, which counts ``TX_REENABLE``. A stopped transmit
-clock that comes back never sends the rest of the old frame.
+clock that comes back never sends the rest of the old frame. A re-enable written while the flush
+still holds the transmit FIFO in reset brings the port up at once. Frames forwarded to it then
+wait for the flush to end, as after a transmit reset (see "Resets"), and ``PORT_STATUS`` bit 3
+stays set until it ends. A flush that has not ended 10,240 core cycles after the re-enable, which
+happens while the transmit clock stays stopped, takes the port down again.
 
 A transmit FIFO that runs empty in mid-frame drives ``tx_er`` for the rest of that frame and
 counts ``TX_UNDERRUN``. The port stays up.
@@ -1159,8 +1171,23 @@ Frames queued for port 14 are extracted one at a time into a 2 KiB buffer. ``HOS
 shows whether a frame is ready, its length including FCS and its ingress port. Each read of
 ``HOST_RX_DATA`` returns the next four bytes, byte 0 in bits 7:0. Writing ``HOST_RX_POP``
 discards the rest of the frame and starts the next one. A pop while no frame is ready is
-ignored, and ``HOST_RX_STATUS`` reads 0 while no frame is ready. The ``HOST_RX`` interrupt status is set
-when a frame becomes ready. A frame waits in its queue while the buffer is full.
+ignored, and ``HOST_RX_STATUS`` reads 0 while no frame is ready. The ``HOST_RX`` interrupt
+status is set when a frame becomes ready. A frame waits in its queue while the buffer is full.
+
+Port 14 is down while its transmit enable is clear, as a line port is. Its queues are flushed
+and frames forwarded to it are counted as ``PORT_DOWN``. The frame in the extraction buffer is
+its frame in progress: it is abandoned and counted as ``PORT_DOWN``, and ``HOST_RX_STATUS``,
+``HOST_RX_DATA`` and the receive timestamp then read 0 and a pop is ignored. A pop in the cycle
+of the disable may take the frame first, and the frame is then not counted. A frame that is being
+moved into the buffer when the port goes down is dropped whole and counted once, even when the
+port comes back before its end. The ``HOST_RX`` interrupt status that an abandoned frame set stays
+set. ``PORT_STATUS`` of port 14 reads 0.
+
+An injected frame takes the receive enable of port 14 at its ``HOST_TX_CTRL`` write. One started
+while receive is disabled is taken in whole and then dropped as ``RX_DISABLED``, and it counts no
+``RX_FRAMES``. A disable written after the ``HOST_TX_CTRL`` write may still drop the frame as
+``RX_DISABLED`` when its header is parsed, and the frame then counts ``RX_FRAMES`` as well, as on a
+line port.
 
 PTP clock
 ---------
