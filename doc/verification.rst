@@ -1634,7 +1634,9 @@ occur exactly once in the file. A row whose line is gone leaves the table and it
 again. M43 (the reset value of a valid bit at stage 7 of the Qci gate engine) left this way when
 the engine began to carry each visit and event as one record, and M13 (the release compare of
 the buffer reader) left when the compare widened as the buffer's read latency grew from three to
-four cycles, after the results below were taken. Before the runner used the history,
+four cycles, after the results below were taken. M19 (the mask of an injected frame in the header
+pipeline's result) left when that mask moved to a wire of its own, so that an injected frame
+could take the receive-enable and empty-mask reasons. Before the runner used the history,
 M08, M25 and M27 were reported as gone although they had only moved, because their text occurs
 more than once in their files. Their line numbers, and those of the other moved rows, were then
 brought up to date in the table.
@@ -1670,7 +1672,7 @@ M15  decision    control  unit-hdr         killed
 M16  decision    control  unit-hdr         killed
 M17  decision    data     unit-fdb         killed
 M18  decision    data     unit-hdr         killed
-M19  decision    data     unit-hdr         killed
+M19  decision    data     unit-hdr         killed, then left the table
 M20  sw          control  unit-mib         killed
 M21  sw          control  unit-mib         killed
 M22  sw          control  unit-mib         killed
