@@ -415,6 +415,7 @@ typedef struct {
 #define SG_ENTRIES   8
 #define SG_LAG_NS    120.0L
 #define METER_PS     (256 * CORE_PS)
+#define FLUSH_WAIT_PS (10240 * CORE_PS)
 
 typedef struct {
     long double base;
@@ -7089,6 +7090,24 @@ static ps_t line_ready(int port, const frame_t *f, int cls, int path, ps_t t_sta
                 break;
             }
         }
+
+    /*
+     * A transmit re-enable during a watchdog flush brings the port up at once, but frames wait
+     * for the flush to end. Its length is not given, only that the port goes down again when it
+     * has not ended 10,240 core cycles after the re-enable, so a frame ready in that window may
+     * start anywhere in it.
+     */
+    if (port < TRUNK_BASE && t_ok != PS_NEVER) {
+        const timeline *cut = &m.tx_cut[port];
+        for (i = cut->n - 1; i >= 1; i--) {
+            ps_t t_re = cut->p[i].t;
+            if (t_re > t_start || cut->p[i].v != 0 || cut->p[i - 1].v != 1)
+                continue;
+            if (t_ok >= t_re && t_ok < t_re + FLUSH_WAIT_PS)
+                t_ok = t_re + FLUSH_WAIT_PS;
+            break;
+        }
+    }
 
     /* The hold ends with verification, so a held frame may go on either MAC */
     if (held_by_verify(port, cls, f->len, f->t_end, t_start)) {
