@@ -6,9 +6,8 @@ cases were worked through it (operations that meet on the same state, full queue
 resets in mid-operation) and its budgets were recomputed. A second reading of the plan against
 the requirements added cases R1 to R4. Rows F1 to F3 are faults of the fit check found after the
 RTL was written, F1 by reading, and rows P1 and P2 are faults that the formal proofs found.
-Rows L1 to L6 come from a later review of the design. Their fixes are being made, and until
-they are in, their tests fail and are listed as known issues (verification plan, "Known
-issues"), so for these rows the fix column gives the behaviour the fix must bring.
+Rows L1 to L12 come from a later review of the design and its constraints, and row L13 from a
+test written for L9. Each test named for them failed on the design before its fix.
 
 Each row is a case that broke the design as it then stood, with the fix now in the design and
 what covers it. A name with a ``unit-`` or ``top-`` prefix is a test of ``make test``, and a
@@ -137,4 +136,36 @@ L5   Low       An injected frame whose mask names no port but 14  Such a frame i
                is counted only in ``RX_FRAMES``.                  14.                                                model-test``
 L6   Low       A 1,518-byte frame extracted through a gate        The host port counts no overrun.                   ``top-host_controls``
                window of 1 us on port 14 counts ``TX_OVERRUN``.
+L7   Medium    A 1,600-byte trunk frame with ``rx_er`` on byte    The frame check keeps a long frame open to the     ``unit-trunk_mac``,
+               1,523 or later, or with a receive reset while      end of its burst without storing the bytes past    ``unit-spur_mac``,
+               bytes 1,540 to 1,590 arrive, counts                1,522, and takes the reason from the whole burst   ``unit-reassembly``,
+               ``OVERSIZE``. So does a reassembled frame with     in the order of the table. Reassembly keeps an     ``top-rx_reason_long``
+               ``rx_er`` late in a continuation, and a spur       oversize frame open to its last fragment.
+               burst whose jabber cut-off or receive timeout
+               comes past byte 1,522.
+L8   Medium    ``rx_er`` on a preamble symbol or on the SFD, and  Preamble and delimiter are recognised by value     ``unit-trunk_mac``,
+               a receive timeout in the preamble, lose the burst  with ``rx_er`` high, and ``rx_er`` from the first  ``unit-spur_mac``, ``unit-ts``,
+               without a count. A jabber cut-off in the preamble  preamble symbol on ends the frame as               ``top-rx_reason_preamble``
+               counts ``RX_CUTOFF`` but no ``JABBER`` drop.       ``RX_ERROR``. A guard cut before the SFD ends the
+                                                                  burst with its reason and no frame start. The
+                                                                  merge sublayer and the receive timestamp follow
+                                                                  the same rule.
+L9   Low       On the layout configuration every absent port      An absent port reads receive and transmit in       ``top-absent_ports``
+               reads ``PORT_STATUS`` 0, as if it were up.         reset (``PORT_STATUS`` 0xC).
+L10  Low       On the layout configuration the Qci checker's      The assertion covers the walk and the sweep steps  ``unit-qci`` at the layout meter
+               ``a_bg_every_round`` fails on an idle switch,      that name a meter, and a new one requires that a   count, ``top-absent_ports``
+               because the meter sweep keeps 64 steps and         step past the last meter issues nothing.
+               issues nothing on a step with no meter.
+L11  Medium    The SDC cuts every path between a line clock and   Every path between a line clock and ``clk_core``   ``make synth``, ``make pnr`` (the
+               ``clk_core``, so nothing bounds the skew of a      has a 2.5 ns maximum delay, and the two pointers   crossing report of each port unit)
+               gray pointer's bits, the storage read after the    that the timestamps use have 500 ps (synthesis
+               pointer, or the pointer delay that every           README, "Timing exceptions").
+               timestamp carries.
+L12  Medium    A counterexample to the FIFO order proof, a task   ``make formal`` waives only a time-out or an       ``make formal`` on a copy with a
+               listed as a known issue for its time-outs, passes  undecided result of a listed task.                 planted order fault (verification
+               ``make formal``.                                                                                      plan, "Formal")
+L13  Low       On the layout configuration a broadcast counts     The header pipeline takes the VLAN member mask     ``top-absent_flood``
+               ``PORT_DOWN`` at every absent port, because the    with the present ports only.
+               VLAN member mask that software writes may name
+               them.
 ===  ========  =================================================  =================================================  ====================================
