@@ -1071,12 +1071,11 @@ Run                    Simulated  CPU time, full size  CPU time, small
 
 The nine take 962 s on the small build against about 1,890 s at full size, 15.5 minutes less.
 
-The three tests of the later review cases (see "Known issues") were written for the small build,
-because each drives spur 1 or trunk 12 and the host port only. On seed 1, on the present design
-where all three fail, ``top-tx_reenable`` simulated 0.54 ms in 43 s of CPU time,
-``top-host_controls`` 0.24 ms in 19 s and ``top-preempt_order`` 0.14 ms in 10 s, at a load
-average of about 15. The 200 us that ``top-tx_reenable`` waits for its lost frame goes once the
-fault is fixed.
+The tests of the later review cases (design review, rows L1 to L8) run on the small build,
+because each drives spurs 0 to 3, the trunks and the host port only. On seed 1
+``top-rx_reason_long`` simulates 1.35 ms in about 100 s of CPU time, ``top-rx_reason_preamble``
+0.55 ms in 42 s, ``top-tx_reenable`` 0.42 ms in 30 s, ``top-host_controls`` 0.24 ms in 19 s and
+``top-preempt_order`` 0.14 ms in 13 s.
 
 Layout build
 ~~~~~~~~~~~~
@@ -1923,47 +1922,38 @@ frame while the verify or respond fell due, and it passed on that design, becaus
 mPacket went first and the class 7 frame took the next window. The present version sweeps the
 fall across the frame's way from its reader on trunk 12, and it was not run on that design.
 
-``top-rx_reason_long`` and ``top-rx_reason_preamble`` fail on the present design and are listed
-known issues. On seed 1 ``top-rx_reason_long`` counted ``RX_ERROR`` for ``rx_er`` on bytes 100,
-1,521 and 1,522 of a 1,600-byte trunk frame, but ``OVERSIZE`` for bytes 1,523, 1,530 and 1,599,
-for the receive reset from byte 1,560 on, for the preemptable frame (without ``MM_ASS_ERROR``),
-and for both spur frames, the jabber cut-off still counting ``RX_CUTOFF``. ``top-rx_reason_preamble``
-counted nothing for any ``rx_er`` before the first data byte, with either delimiter and on either
-kind of port, and nothing for either receive timeout in the preamble, and it received none of
-those frames. Its jabber cut-off in the preamble counted ``RX_CUTOFF`` and set the cut-off status,
-but no ``JABBER`` drop. The good frames of both tests were delivered, and the reference model
-predicted every counter as the tests do. The two tests take 101 to 109 s (1.35 ms simulated) and
-41 s (0.55 ms) of CPU time on the small build.
+The tests of the later review cases failed on the design before their fixes, at the checks
+below (seed 1), and pass on the present design. Every other check of these tests passed on both.
 
-``top-preempt_order``, ``top-tx_reenable`` and ``top-host_controls`` check cases L1 to L6 of the
-design review. They fail on the present design and are listed in ``dv/tests/known_issues.txt``
-until the fixes are in. On seed 1 the checks below failed, and every other check of the three
-tests passed.
-
-=======================  ==========================================  ==============================================
-Test                     Check that failed                           Seen on the present design
-=======================  ==========================================  ==============================================
-``top-preempt_order``    class 0 frame A ends before class 0 frame   With the enable cleared, B started at 40.42 us
-                         B, enqueued after it                        and A's continuation ended at 52.77 us. With
-                                                                     class 0 made express, B started at 73.93 us
-                                                                     and A ended at 86.28 us. With class 0 made
-                                                                     express during A's first fragment, B cut A at
-                                                                     97.02 us and A ended at 99.74 us. The model
-                                                                     reports each B as sent while A is open
-``top-tx_reenable``      the frame that arrived 4 us after the       ``PORT_STATUS`` read 8 as the frame arrived,
-                         byte-limit re-enable is sent, and           the frame was never sent, and ``PORT_DOWN`` of
-                         ``PORT_DOWN`` counts only the three cut     spur 1 read 4 against 3, above the model's
-                         frames                                      bound as well. The stall and transmit disable
-                                                                     cases passed
-``top-host_controls``    receive disabled, ``RX_DISABLED`` 2 and     both frames sent on trunk 12, ``RX_DISABLED``
-                         nothing sent                                0 and ``RX_FRAMES`` 2
-``top-host_controls``    empty masks, ``NO_DEST`` 2 at port 14       ``NO_DEST`` 0
-``top-host_controls``    ``TX_OVERRUN`` of port 14 is 0              1
-``top-host_controls``    transmit disabled, nothing ready, queue     ``HOST_RX_STATUS`` 000C0481, ``QUEUE_DEPTH``
-                         depth 0, ``PORT_DOWN`` 4, nothing ready     00010001, then 00020002 after the frame
-                         after the enable                            forwarded while down, ``PORT_DOWN`` 0, and the
-                                                                     frame still ready after the enable
-=======================  ==========================================  ==============================================
+==========================  ==========================================  ==============================================
+Test                        Check that failed before the fix            Seen on the design before the fix
+==========================  ==========================================  ==============================================
+``top-rx_reason_long``      the reason of each 1,600-byte frame         ``OVERSIZE`` for ``rx_er`` on bytes 1,523,
+                                                                        1,530 and 1,599, for the receive reset from
+                                                                        byte 1,560, for the preemptable frame (without
+                                                                        ``MM_ASS_ERROR``) and for both spur frames
+``top-rx_reason_preamble``  ``RX_ERROR``, ``JABBER`` or ``RX_TIMEOUT``  nothing counted for any ``rx_er`` before the
+                            for each burst                              first data byte or for a receive timeout in the
+                                                                        preamble, and ``RX_CUTOFF`` without ``JABBER``
+``top-preempt_order``       class 0 frame A ends before class 0 frame   B started at 40.42 us and A ended at 52.77 us
+                            B, enqueued after it                        with the enable cleared, B at 73.93 us and A at
+                                                                        86.28 us with class 0 made express, and B cut A
+                                                                        when class 0 was made express during A's first
+                                                                        fragment
+``top-tx_reenable``         the frame that arrives 4 us after the       ``PORT_STATUS`` read 8 as the frame arrived,
+                            byte-limit re-enable is sent                the frame was never sent, and ``PORT_DOWN`` of
+                                                                        spur 1 read 4 against 3
+``top-host_controls``       ``RX_DISABLED`` 2 and nothing sent with     both frames sent on trunk 12, ``RX_DISABLED``
+                            receive disabled                            0 and ``RX_FRAMES`` 2
+``top-host_controls``       ``NO_DEST`` 2 at port 14 for empty masks    ``NO_DEST`` 0
+``top-host_controls``       ``TX_OVERRUN`` of port 14 is 0              1
+``top-host_controls``       with transmit disabled nothing ready,       ``HOST_RX_STATUS`` 000C0481, ``QUEUE_DEPTH``
+                            queue depth 0, ``PORT_DOWN`` 4              00010001, then 00020002, and ``PORT_DOWN`` 0
+``top-absent_ports``        no checker fails, and ``PORT_STATUS`` of    ``a_bg_every_round`` failed at 4.96 us, and
+                            an absent port reads 0xC                    with that fixed ``PORT_STATUS`` read 0
+``top-absent_flood``        no ``PORT_DOWN`` at an absent port          one ``PORT_DOWN`` at each of ports 4 to 11 and
+                                                                        13
+==========================  ==========================================  ==============================================
 
 The reset handshake of the clock-crossing FIFO, the shared round-robin pick of the buffer manager
 and the reassembly unit's event queues were changed before the last CI rehearsal, so every test
