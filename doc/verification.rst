@@ -1981,11 +1981,10 @@ Forwarding, buffers and streams
 * A frame of a stream adds 4 to 7 cycles to the frame-end decision stage, and a frame that waits
   for its meter holds back Qci intake for the frames behind it. The frame-end pipeline therefore
   keeps its rate of one frame every 4 cycles only on average, not for every mix of streams.
-* ``top-absent_flood`` fails. On the layout build (seed 1) a broadcast from trunk 12 reaches
-  spurs 0 to 3, but each absent port (spurs 4 to 11 and trunk 13) counts one ``PORT_DOWN``. An
-  absent port is never a VLAN member in effect (interface specification, "Parameters"), and the
-  reference model counts nothing there. The flood's port mask is not limited to the ports
-  present.
+* A trunk has no receive guard, so a trunk PHY that holds ``rx_dv`` high keeps the first 1,522
+  bytes of its burst, up to 12 cells, in the buffer until the port's receive reset. The frame check
+  no longer ends such a burst at its 1,523rd byte, because the burst's reason must be taken from
+  the whole of it. This was found by reading, and no test drives it.
 * Table sizes below the full size are tested by the unit testbenches at the layout sizes and by
   the two short tests of the layout build. The reference model knows only the full table sizes,
   so no top-level test runs congestion, many stations or table numbers past the layout sizes
@@ -2070,8 +2069,9 @@ Scheduled traffic and shapers
   this is the specified behaviour, and the ``unit-gate`` case for mutant M36 keeps every gate
   closed during its bursts to avoid it. No test runs 40 ns entries at 5 ns a cycle, the edge of
   the rule.
-* No test drives the shapers of the host port, and only one ``unit-gate`` case drives its gates,
-  for its overrun rule. ``unit-sched`` and every top-level gate test use spurs and trunks only.
+* No test drives the shapers of the host port, and only its overrun rule drives its gates, in one
+  ``unit-gate`` case and in ``top-host_controls``. ``unit-sched`` and every other top-level gate test
+  use spurs and trunks only.
 * The host port's shapers take "transmit active" from its reader's busy signal, which only
   approximates the time the frame spends in the extraction buffer.
 
@@ -2239,6 +2239,14 @@ Checkers and models
   when a later learn has changed the same bucket. ``top-reset_rx_end`` keeps the other ports quiet,
   so it never meets this case.
 * The Murphi models were not rerun after the RTL of the merge sublayer and FRER was written.
+* The reference model ignores a burst that never reaches its SFD, so it would not expect the
+  ``JABBER`` or ``RX_TIMEOUT`` drop and the ``RX_CUTOFF`` that the switch counts for a guard cut in
+  such a burst. ``top-rx_reason_preamble`` cuts only bursts that go on to their SFD. This was found
+  by the test's writer, and no test drives the case.
+* After a stall cut-off while the transmit clock is stopped, ``tx_en`` falls without a clock edge,
+  and a frame sent soon after the clock comes back can follow the cut frame by only 9 transmit
+  clock cycles. ``unit-spur_mac`` waits 20 us before it sends, to step around this. It was seen
+  in that bench, and no top-level test drives it.
 * The pointers and the storage of the clock-crossing FIFO have no reset, against the rule that
   all control state is reset. The handshake clears both pointers in every episode before either
   half leaves reset, because an asynchronous clear would reach the other half while it still

@@ -44,8 +44,8 @@ reference model.
   multicast entries and software commands.
 - IEEE 802.1Qbv gates on every port with double-buffered 64-entry lists swapped exactly at the
   base time, a fit check, hold ahead of SetAndHoldMAC and of every close of a preemptable class,
-  and credit-based shapers per class. The tests run them on spurs and trunks, and no test drives
-  the gates or shapers of the host port.
+  and credit-based shapers per class. The tests run them on spurs and trunks. On the host port
+  only the rule that it counts no overrun is tested, and its shapers are not.
 - Per-stream filtering and policing (128 filters, 16 stream gates, 64 two-rate meters) and
   frame replication and elimination (128 generators, 128 vector recovery functions with a
   history of up to 32, reset timeout, latent-error detection), with R-TAG insertion and removal
