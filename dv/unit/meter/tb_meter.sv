@@ -9,6 +9,9 @@ module tb_meter #(
     parameter int QCI_GATES = 16
 );
 
+  // The meter cases use up to 16 meters, so this bench keeps the full meter table at every size.
+  localparam int QCI_METERS = 64;
+
   `include "qci_model.svh"
   `include "qci_bench.svh"
 
