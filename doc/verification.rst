@@ -1116,35 +1116,29 @@ CPU time of a CI run
 
 The budget is about 200 minutes of CPU time for the whole of ``.ci/run``, builds included, because
 a later CI machine may have only two cores. The rehearsal before the small build took about 308.
-The parts below were estimated from single runs before the last rehearsal, and then measured in
-it with ``/usr/bin/time`` (``.ci/run`` with ``JOBS=4`` on a machine shared with layout runs, at a
-load average of 10 to 20).
+The parts below were measured with ``/usr/bin/time`` and the test runner's sums in the last
+rehearsal (``.ci/run`` with ``JOBS=4`` on a shared machine).
 
-==================================================================  ========  ========
-Part of ``.ci/run``                                                 Estimate  Measured
-==================================================================  ========  ========
-``make lint``, ``make elab`` and both builds of ``tb_top``          17.3      19.9
-unit testbenches with their builds, ``model-test``, ``reg-header``  26.6
-top-level tests on the small build (33) and at full size (17)       151.7
-all tests, by the test runner's sum                                 178.3     167.1
-``make coverage`` and ``make mutants``                              20        about 20
-``make formal``                                                     10        10.5
-whole run                                                           226       about 217
-==================================================================  ========  ========
+==================================================================  ========
+Part of ``.ci/run``                                                 Measured
+==================================================================  ========
+lint, elaboration, the three builds of ``tb_top`` and every test    203
+all tests, by the test runner's sum                                 182
+``make coverage``, ``make formal`` and ``make mutants``             35
+whole run                                                           about 240
+==================================================================  ========
 
-The lint, elaboration, builds and tests took 187.0 CPU minutes and 68 minutes of wall time at
-four jobs. ``make coverage`` and ``make mutants`` were run in the same folder after the fix of one
-test, together with that test's rebuild and run, in 26.6 CPU minutes, of which about 7 were the
-rebuild and the test. ``make formal`` took 10.5 CPU minutes and 16 minutes of wall time, with the
-FIFO's order proof decided in 312 CPU seconds. When that proof runs out of time (see "Formal") it
-takes 30 CPU minutes
-of ``make formal`` when it runs out. The run therefore misses its budget of about 200 CPU minutes, and the wall
-time of a whole run at eight jobs on an idle machine was not measured. What remains is mostly in
-the 17 full-size tests, the unit testbenches (two thirds of their time is builds) and the
-checkers' third of every top-level run.
-
-The layout build and its two tests came after that rehearsal and add about 6 CPU minutes (see
-"Layout build").
+In the last rehearsal, on the present design, the lint, elaboration, builds and tests took 203
+CPU minutes and 72 minutes of wall time at four jobs, on a machine shared with layout runs and a
+full-size synthesis. ``unit-meter`` did not build in that run (its testbench lacked the meter count
+that the shared Qci bench reads). It was mended and run alone, and ``make coverage``, ``make
+formal`` and ``make mutants`` then took 35 CPU minutes and 17 minutes of wall time in the same
+folder, with the FIFO's order proof decided in 309 s. The whole run is therefore about 240 CPU
+minutes, and it misses its budget of about 200. When the FIFO's order proof runs out of time (see
+"Formal") it adds up to 30 CPU minutes more. What remains is mostly in the 17 full-size tests, the
+unit testbenches (two thirds of their time is builds), the three builds of ``tb_top`` and the
+checkers' third of every top-level run. The wall time of a whole run at eight jobs on an idle
+machine was not measured.
 
 Model checking
 --------------
@@ -1515,23 +1509,22 @@ a waiting client sees N grants to others. The shared pick's bounds are proved at
 Results
 ~~~~~~~
 
-Every task of ``make formal`` passed in the last CI rehearsal, in 16 minutes of wall time on the
-shared machine at a load average of about 10. The times of the FIFO's ``prove``, ``episodes``
-and ``cover`` rows are from that run, and the others from earlier runs at a load average of 8 to
-10. The FIFO's ``normal`` and ``short`` tasks ran on their own on the token handshake and were
+Every task of ``make formal`` passed in the last CI rehearsal on the present design, on the
+shared machine. The times of the FIFO's ``prove``, ``episodes`` and ``cover`` rows are from that
+run, and the others from earlier runs at a load average of 8 to 10. The FIFO's ``normal`` and ``short`` tasks ran on their own on the token handshake and were
 not rerun on the present one. A task proves or reaches all of its properties in one run.
 
 ===========================================  ============  ============  =========  ======  =======
 Properties                                   Task          Engine        Depth      Time    Result
 ===========================================  ============  ============  =========  ======  =======
-FIFO, ``a_visible``, ``a_no_overfill``,      ``prove``     abc pdr       unbounded  586 s   proved
+FIFO, ``a_visible``, ``a_no_overfill``,      ``prove``     abc pdr       unbounded  309 s   proved
 ``a_order``                                                                                 once
-FIFO, the other properties of the table      ``episodes``  abc pdr       unbounded  148 s   proved
+FIFO, the other properties of the table      ``episodes``  abc pdr       unbounded  105 s   proved
 FIFO, resets and flushes start while both    ``normal``    abc pdr       unbounded  396 s   proved
 halves run, token handshake
 FIFO, flushes held low, to the depth of the  ``short``     smtbmc yices  51         486 s   passes
 earlier counterexample, token handshake
-FIFO covers                                  ``cover``     smtbmc yices  80         53 s    reached
+FIFO covers                                  ``cover``     smtbmc yices  80         28 s    reached
 ``icn_arb_rr``: one-hot grant, only to a     ``prove3``,   abc pdr       unbounded  1 s     proved
 requester, its index, wait of N - 1 grants   ``prove4``
 ``icn_arb_rr``, cover of the wait            ``cover``     smtbmc yices  12         1 s     reached
@@ -1644,12 +1637,10 @@ Results
 ~~~~~~~
 
 The whole table was run on the present RTL by ``make mutants`` (``JOBS=4``) after the last CI
-rehearsal, in the same folder (see "Failing or not yet run tests"). 40 rows were killed, M06 was
-proved equivalent in both configurations, none survived and none was not built. The rows in files
-that changed in this round (M02 and M03 in the FIFO's reset handshake, and six rows whose lines
-moved with the size parameters) still find their lines and were all killed, so no row left the
-table. In the rehearsal before, M01 (the acknowledge compare of the token handshake)
-had left the table when its line went.
+rehearsal, in the same folder (see "Failing or not yet run tests"). 39 rows were killed, M06 was
+proved equivalent in both configurations, none survived and none was not built. M19 had left the
+table before that run, and the rows whose lines moved with the receive fixes (M05, M33 and M34)
+still find their lines and were killed.
 
 ===  ==========  =======  ===============  ============================
 Row  Unit        Kind     Test             Result
@@ -1823,13 +1814,13 @@ Results
 ~~~~~~~
 
 These figures come from ``make coverage`` after the last run of ``.ci/run`` (seed 1, see "Failing
-or not yet run tests"), which merged the data of 24 unit testbenches and 50 top-level tests.
+or not yet run tests"), which merged the data of 24 unit testbenches and 57 top-level tests.
 
 ==============================  ========  ====================================================
 Figure                          Target    Result
 ==============================  ========  ====================================================
-lines hit                       90 %      99.2 % (5,908 of 5,958)
-branches taken                  90 %      98.1 % (2,798 of 2,852)
+lines hit                       90 %      99.2 % (5,952 of 5,999)
+branches taken                  90 %      98.3 % (2,821 of 2,871)
 cover points hit                all 49    49 of 49
 ==============================  ========  ====================================================
 
@@ -1897,20 +1888,12 @@ Failing or not yet run tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The last run of ``.ci/run`` was made from a clean clone with an empty HOME, with ``JOBS=4``, on
-the present design and testbench apart from one test fix and documents, on a machine shared with
-layout runs. Of its 77 unit and top-level tests (seed 1), 76 passed, and the run stopped after
-the test phase as it must. The one failure was ``top-reset_tx_release``. On the small build
-(``blocking`` and the other figures of the README were unchanged) its sweep found that a
-``PORT_CTRL`` enable saves the frame up to 135.5 ns after its last byte and drops it from
-138.1 ns, and that a transmit reset release saves it up to 125.0 ns and drops it from 127.5 ns.
-The test compared the reset's drop with the enable's drop, which is one core cycle after the
-cycle in which the frame is forwarded, so it allowed the reset only 10 ns less one cycle and
-failed at 10.6 ns. The same numbers came from the tree before the present FIFO handshake, so the
-handshake is not the cause. The interface specification ("Resets") keeps a frame forwarded in the
-core cycle that starts at the reset's end, so the test now compares with the last enable that
-saves the frame. It then requires the drop no earlier than 125.5 ns, and the reset's 127.5 ns
-meets that. It passed on the present tree, and then ``make coverage``, ``make formal`` and
-``make mutants`` ran in the same folder (see "Code coverage", "Formal" and "Mutants").
+the present design and testbench, on a machine shared with layout runs. Of its 84 unit and
+top-level tests (seed 1), 83 passed, and the run stopped after the test phase as it must. The
+one failure was ``unit-meter``, which did not build because the shared Qci bench had come to read
+a meter count that the meter testbench did not declare. With the declaration added it passed,
+and then ``make coverage``, ``make formal`` and ``make mutants`` passed in the same folder (see
+"Code coverage", "Formal" and "Mutants").
 
 ``top-fit_verify`` and ``top-fit_preempt`` drive the two waits that the fit check once left out
 (see "Scheduled traffic and shapers"). On the design before the fit change ``top-fit_preempt``
@@ -2142,23 +2125,29 @@ Frame preemption
 Timing and synthesis
 ~~~~~~~~~~~~~~~~~~~~
 
-* ``make synth`` of the present design finishes in under an hour and meets 400 MHz at the slow
-  corner before placement, with +1.34 ns of setup slack and no failing endpoint (synthesis
-  README, "Full-size results"). This is before placement and clock trees, with ideal clocks and
+* ``make synth`` of the present design finishes in about an hour and meets 400 MHz at the slow
+  corner before placement, with +1.33 ns of setup slack and no failing endpoint, and every
+  bounded clock crossing meets its bound (synthesis README, "Full-size results"). This is before placement and clock trees, with ideal clocks and
   no wires, so it says nothing yet of the layout.
-* ``make gate GATE_CONFIG=layout`` passes on the layout build's netlist of the present design
-  (659,540 cells). Started from unknown values in Icarus, it leaves reset with every control
+* ``make gate GATE_CONFIG=layout`` passed on the layout build's netlist of the design before
+  the fixes of the later review cases (659,540 cells), and it was not run again on the present
+  design. Started from unknown values in Icarus, it leaves reset with every control
   output known, reads the ID register, and floods a frame from trunk 0 to all four spurs, in 996 s
   of CPU time. The full-size netlist was not simulated, because the layout netlist alone needs
   7,003 MB to compile in Icarus, and the layout build has one trunk, so the trunk-to-trunk part of
   the check has not run at gate level (synthesis README, "Gate-level check"). The netlist of the
   design before the present FIFO reset handshake failed the check, with its transmit enables
   unknown after the init walk.
-* ``make pnr`` lays the layout build out unit by unit (synthesis README, "Layout"), and so far
-  only some units have finished, each on its first attempt. Every unit that finished passed, with
-  every net routed, no router DRC violation, and no negative setup or hold slack at WC or BC, and
-  the units that did not finish are marked so in the synthesis README's table. The wiring at the
-  top level between the units is not laid out by this flow at all.
+* ``make pnr`` lays the layout build out unit by unit (synthesis README, "Layout"), and not every
+  unit has a result on the present design. ``icn_ts`` failed: its hold repair put 38,476 buffers
+  on 4,629 endpoints and detailed placement could not place 5,386 of them. Its inputs, like every
+  unit's, are constrained 50 ps after the ideal clock edge, while its flops sit several hundred
+  ps down the clock tree, so every input path is repaired for the whole insertion delay. A
+  minimum input delay taken from the clock arrival at a flop of the unit would model a
+  neighbouring unit better, but it was not tried, so as not to change the constraints of the
+  units already signed off. ``icn_bqm``, ``icn_qci``, ``icn_fe`` and the host port's scheduler
+  were not laid out on the present design, for lack of time and memory. The wiring at the top
+  level between the units is not laid out by this flow at all.
 * An earlier layout of the whole layout build placed the packet buffer's write enable across 24
   macros and about 400 um with only 0.21 ns of slack, before clock tree and routing. Every bank
   now registers its own copy of the access, and the layout build's buffer has 8 macros, but the
@@ -2302,11 +2291,11 @@ Coverage and CI
   would measure them, is not run.
 * The CI run misses its aim of about 30 minutes on 8 cores and the budget of about 200 minutes of
   CPU time for a machine with two cores. Two rounds of changes cut it from about 308 CPU minutes
-  to about 217 in the last rehearsal (see "CPU time of a CI run"): 33 tests on a second,
-  small build of ``tb_top``, line clocks whose falling edges come on core clock edges, and model
-  calls compiled once. That rehearsal ran at four jobs on a machine shared with layout runs and
-  took 68 minutes up to the end of the tests. What remains is mostly in the 17 full-size tests,
-  the unit testbenches' builds, the checkers' third of every top-level run, and the 30 minutes
-  the FIFO's order proof takes when it runs out of time.
+  to about 217 (a second, small build of ``tb_top``, line clocks whose falling edges come on core
+  clock edges, and model calls compiled once). The layout build of ``tb_top`` and the tests of the
+  later review cases brought it back to about 240 in the last rehearsal (see "CPU time of a CI
+  run"). What remains is mostly in the 17 full-size tests, the unit testbenches' builds, the
+  checkers' third of every top-level run, and the 30 minutes the FIFO's order proof takes when it
+  runs out of time.
 * ``unit-bqm`` waits for the first init walk after power-up without a bound of its own, unlike the
   walk after a later reset, so a walk that never ends (M25) is caught only by the 20 ms watchdog.

@@ -58,11 +58,11 @@ reference model.
   with rate trim, offset, 1PPS and a time bus.
 - A reset of each clock domain alone, with the rules of the interface specification.
 
-Every test of `make test` passed on seed 1 in the last CI rehearsal, `top-blocking` in a run of
-its own after its first run was stopped from outside. Three tests added since for later review
-cases (`top-preempt_order`, `top-tx_reenable` and `top-host_controls`) fail on the present
-design until their fixes are in. The known issues, among them the weaknesses found by reading
-that no test drives, are listed in `doc/verification.rst`.
+In the last CI rehearsal on the present design, 83 of the 84 tests of `make test` passed on
+seed 1. The other, `unit-meter`, did not build, because its testbench lacked the meter count
+that the shared Qci bench had come to read. With that mended it passed, and coverage, formal and
+mutants were run in the same folder. The known issues, among them the weaknesses found by
+reading that no test drives, are listed in `doc/verification.rst`.
 
 ## Measured results
 
@@ -76,13 +76,13 @@ that no test drives, are listed in `doc/verification.rst`.
 | Timestamp error after compensation, 8 spur and 3 trunk lanes | 1 core cycle | 0.715 core cycles | `make test` (`unit-ts`) |
 | Timestamp error, every spur and trunk at the top level | 1 core cycle | 0.621 core cycles (seed 1) | `make test` (`top-timestamps`) |
 | FRER, two trunk paths skewed by up to 30 numbers | every number exactly once | 0 duplicates and 0 losses (66 numbers, seed 1); the two further parts of `make regress` were not run on the present design | `make test` (`top-frer_replication_1`) |
-| RTL lines hit, unit testbenches and, for the one file only `tb_top` builds with points, the top-level tests | 90 % | 99.2 % (5,908 of 5,958); 6 files, the top level among them, hold only instances and continuous assignments and have no line points | `make coverage` |
-| RTL branches taken, the same runs | 90 % | 98.1 % (2,798 of 2,852) | `make coverage` |
+| RTL lines hit, unit testbenches and, for the one file only `tb_top` builds with points, the top-level tests | 90 % | 99.2 % (5,952 of 5,999); 6 files, the top level among them, hold only instances and continuous assignments and have no line points | `make coverage` |
+| RTL branches taken, the same runs | 90 % | 98.3 % (2,821 of 2,871) | `make coverage` |
 | Cover points of the test plan hit, every unit and top-level test | all 49 | 49 of 49 | `make coverage` |
-| CI run, `.ci/run` from a clean clone with an empty HOME | about 30 minutes on 8 cores, and about 200 minutes of CPU time | missed: about 217 CPU minutes in the last rehearsal, at four jobs on a machine shared with layout runs (lint, elab, builds and tests 187.0 CPU minutes and 68 minutes of wall time, coverage and mutants about 20, formal 10.5, or about 30 more when the FIFO's order proof runs out of time); the wall time of a whole run at eight jobs on an idle machine was not measured | `.ci/run` with `/usr/bin/time`, see the verification plan |
+| CI run, `.ci/run` from a clean clone with an empty HOME | about 30 minutes on 8 cores, and about 200 minutes of CPU time | missed: lint, elab, builds and tests took 203 CPU minutes and 72 minutes of wall time at four jobs on a machine shared with layout runs, and coverage, formal and mutants 35 more (about 240 in all); the wall time of a whole run at eight jobs on an idle machine was not measured | `.ci/run` with `/usr/bin/time`, see the verification plan |
 | Core clock, worst setup slack of each of 14 core units synthesized alone at the slow corner (ideal clock, no placement, 30 % of the cycle outside the unit's ports) | 400 MHz | met by every unit: worst +0.40 ns (`icn_fe`, port to port), worst register to register +1.22 ns (`icn_time`); see the synthesis README | `make synth-units` |
-| Core clock, worst setup slack at the slow corner after full-size synthesis, before placement (ideal clocks, fanout trees of `BUFx4` above 24 loads) | 400 MHz | met: +1.34 ns, no failing endpoint; worst path from one writer's end-event slot pointer to another writer's slots, 25 cells. Measured before the present FIFO handshake, shared pick and table-size parameters, whose changed units were timed alone with `make synth-units` | `make synth` |
-| Cells after full-size synthesis | none stated | 1,375,535 (209,832 of them flops), 336,888 um2 with the macros; per unit in the synthesis README | `make synth` |
+| Core clock, worst setup slack at the slow corner after full-size synthesis, before placement (ideal clocks, fanout trees of `BUFx4` above 24 loads) | 400 MHz | met: +1.33 ns, no failing endpoint; worst path inside the Qci gate engine, 13 cells. Every bounded clock crossing met, the tightest the timestamp pointers with +355 ps of their 500 ps | `make synth` |
+| Cells after full-size synthesis | none stated | 1,389,664 (210,661 of them flops), 338,326 um2 with the macros; per unit in the synthesis README | `make synth` |
 | RAM macros after full-size synthesis | none stated | 40 `fakeram7_2048x39` and 42 `fakeregfile_128x64`, 145,712 um2 | `make synth` |
 | Layout of the four-spur, one-trunk build, unit by unit (see the synthesis README) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | missed so far: 10 of the 21 units have finished, and each of them passed (the largest the spur scheduler, 49,508 cells, +0.43 ns setup and +0.06 ns hold at WC); the other 11 have no result yet, and the top-level wiring between units is not laid out | `make pnr` |
 | Layout build's netlist from X in Icarus: control outputs known after reset, ID read, a frame from trunk 0 flooded and started on all four spurs | pass | pass (659,540 cells, 16.3 us simulated in 996 CPU seconds) | `make synth-layout`, `make gate GATE_CONFIG=layout` |

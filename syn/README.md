@@ -187,10 +187,9 @@ mapped by ABC on its own, and smaller modules are flattened into their parent. A
 run with the flow's default `SYNTH_ARGS` had not finished its ABC mapping after more than two
 hours, while the hierarchical run with `-noabc` maps 318 modules in under an hour. Which of
 the two settings saves more was not measured apart. slang gives every instance its own module,
-so the 15 schedulers are still mapped 15 times. On the present design Yosys took 53 minutes
-(one core, 5.0 GB at its peak), and the flat copy and the timing script about 10 minutes more,
-on a machine shared with other builds. An earlier run of the design before its latest changes
-took 65 minutes in Yosys and met 400 MHz with +1,342.8 ps.
+so the 15 schedulers are still mapped 15 times. Yosys takes about an hour on one core with a
+peak of 5 GB (see "Full-size results"), and the flat copy and the timing script about 10 minutes
+more.
 
 Cells of a module below the keep size that sits directly under `icn_switch` lose their instance
 prefix in mapping, apart from their flops. Their logic is therefore counted under `icn_switch`
@@ -203,37 +202,41 @@ placement, as described above, and the macros are counted in the cells and the a
 
 | Figure | Result |
 | --- | --- |
-| Worst setup slack, `clk_core` (2.5 ns) | +1,341.7 ps, no failing endpoint |
+| Worst setup slack, `clk_core` (2.5 ns) | +1,332.2 ps, no failing endpoint |
 | Worst setup slack, line clocks | +1,964.8 ps (`gmii_rx_clk`), others larger |
-| Worst path | `g_path[1].g_on.u_writer.wr_slot_rptr_q` to the end-event slots of the preemptable writer of port 9, 25 cells |
-| Cells | 1,375,535 |
-| Flops | 209,832 |
-| Area | 336,888 um2, of which 145,712 um2 are macros |
+| Worst path | `u_qci.u_gate.v1` to `u_qci.u_gate.v2_cyc_sec_p1_q[47]`, 13 cells |
+| Worst slack of the bounded clock crossings | +354.8 ps (`rx_stamp_pointer`, 500 ps bound), every group of `crossing_paths.txt` met and none unbounded |
+| Cells | 1,389,664 |
+| Flops | 210,661 |
+| Area | 338,326 um2, of which 145,712 um2 are macros |
 | RAM macros | 40 `fakeram7_2048x39`, 42 `fakeregfile_128x64` |
+
+Yosys took 67 minutes (one core, 5.0 GB at its peak) on a machine shared with layout runs and
+a CI rehearsal.
 
 Cells and area per unit, every instance of a unit summed (`area_by_unit.txt`):
 
 | Unit | Instances | Cells | Flops | Area (um2) | Macros |
 | --- | --- | --- | --- | --- | --- |
-| `icn_bqm` | 1 | 84,961 | 14,020 | 122,481 | 34 |
-| `icn_sched` | 15 | 626,844 | 72,309 | 87,149 | 15 |
-| `icn_spur_port` | 12 | 147,586 | 30,396 | 22,911 | 0 |
-| `icn_fwd` | 1 | 10,056 | 1,756 | 18,205 | 5 |
-| `icn_qci` | 1 | 102,397 | 17,777 | 16,873 | 9 |
-| `icn_bqm_reader` | 29 | 110,822 | 21,445 | 16,001 | 0 |
-| `icn_ts` | 1 | 36,804 | 6,288 | 11,744 | 2 |
-| `icn_hdr` | 1 | 76,953 | 10,669 | 10,597 | 0 |
+| `icn_bqm` | 1 | 85,207 | 14,020 | 122,502 | 34 |
+| `icn_sched` | 15 | 634,196 | 72,535 | 87,838 | 15 |
+| `icn_spur_port` | 12 | 152,545 | 30,900 | 23,520 | 0 |
+| `icn_fwd` | 1 | 9,782 | 1,756 | 18,171 | 5 |
+| `icn_qci` | 1 | 102,322 | 17,777 | 16,817 | 9 |
+| `icn_bqm_reader` | 29 | 111,593 | 21,456 | 16,088 | 0 |
+| `icn_ts` | 1 | 36,618 | 6,288 | 11,742 | 2 |
+| `icn_hdr` | 1 | 77,006 | 10,669 | 10,602 | 0 |
 | `icn_bqm_writer` | 29 | 17,617 | 17,617 | 6,443 | 0 |
-| `icn_switch` (logic flattened into the top) | 1 | 61,948 | 0 | 5,429 | 0 |
-| `icn_frer` | 1 | 12,407 | 2,080 | 4,218 | 9 |
-| `icn_trunk_port` | 2 | 25,915 | 5,266 | 3,983 | 0 |
-| `icn_reassembly` | 1 | 17,092 | 3,338 | 2,663 | 0 |
-| `icn_fe` | 1 | 18,464 | 3,086 | 2,518 | 0 |
-| `icn_mib` | 1 | 8,314 | 1,123 | 2,218 | 4 |
-| `icn_host` | 1 | 2,778 | 417 | 1,482 | 4 |
-| `icn_regs` | 1 | 8,462 | 1,252 | 1,091 | 0 |
+| `icn_switch` (logic flattened into the top) | 1 | 62,803 | 0 | 5,511 | 0 |
+| `icn_frer` | 1 | 12,589 | 2,080 | 4,228 | 9 |
+| `icn_trunk_port` | 2 | 25,982 | 5,346 | 4,014 | 0 |
+| `icn_reassembly` | 1 | 17,187 | 3,338 | 2,664 | 0 |
+| `icn_fe` | 1 | 18,595 | 3,090 | 2,524 | 0 |
+| `icn_mib` | 1 | 8,368 | 1,123 | 2,214 | 4 |
+| `icn_host` | 1 | 2,721 | 421 | 1,477 | 4 |
+| `icn_regs` | 1 | 8,466 | 1,252 | 1,096 | 0 |
 | `icn_time` | 1 | 4,280 | 823 | 670 | 0 |
-| `icn_sched_regs` | 1 | 1,813 | 148 | 205 | 0 |
+| `icn_sched_regs` | 1 | 1,765 | 148 | 201 | 0 |
 | others (`icn_tick`, 99 `icn_reset_sync`) | 100 | 22 | 22 | 8 | 0 |
 
 The schedulers hold nearly half of the cells. Inside them (`area_by_module.txt`, 15 instances
