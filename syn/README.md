@@ -379,40 +379,58 @@ default reach of detailed placement, so `DETAIL_PLACEMENT_ARGS` lets a cell move
 ### Layout results
 
 These units were laid out by `make pnr` (with `PNR_UNITS` set) on a machine shared with other
-builds, several at a time. Cells exclude fill and tap cells, and slacks are in ps. The spur and
-trunk port units were laid out while the SDC still cut every path between a line clock and
-`clk_core`, so their crossings were not timed, and they must be laid out again.
+builds, several at a time. Cells exclude fill and tap cells, and slacks are in ps. A port unit's
+last column gives the worst slack of its bounded clock crossings at WC and BC.
 
-| Unit | Module and parameters | Cells | Macros | Area (um2) | Utilization | Nets routed | DRC | WC setup WNS / TNS | WC hold | BC setup WNS / TNS | BC hold |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| spur_port | `icn_spur_port` (PORT 0) | 16,295 | 0 | 2,262 | 58.0 % | 16,455 of 16,455 | 0 | +555.2 / 0.0 | +30.6 | +800.7 / 0.0 | +24.7 |
-| trunk_port | `icn_trunk_port` (PORT 12) | 16,845 | 0 | 2,317 | 58.4 % | 16,947 of 16,947 | 0 | +444.2 / 0.0 | +32.9 | +752.4 / 0.0 | +9.8 |
-| reassembly | `icn_reassembly` (NUM_PORTS 14 PRESENT 4111) | not finished | | | | | | | | | |
-| writer | `icn_bqm_writer` (PORT 0) | 2,926 | 0 | 439 | 56.2 % | 2,944 of 2,944 | 0 | +1064.9 / 0.0 | +23.2 | +1422.5 / 0.0 | +32.2 |
-| reader | `icn_bqm_reader` (PORT 0) | 4,936 | 0 | 654 | 58.8 % | 5,054 of 5,054 | 0 | +972.2 / 0.0 | +21.7 | +1391.6 / 0.0 | +31.2 |
-| sched_spur | `icn_sched` (PORT 0) | 49,508 | 1 | 6,427 | 55.3 % | 49,545 of 49,545 | 0 | +432.8 / 0.0 | +60.4 | +741.6 / 0.0 | +9.9 |
-| sched_trunk | `icn_sched` (PORT 12) | not finished | | | | | | | | | |
-| sched_host | `icn_sched` (PORT 14) | not finished | | | | | | | | | |
-| sched_regs | `icn_sched_regs` (PORT_PRESENT 20495) | not finished | | | | | | | | | |
-| bqm | `icn_bqm` (BUF_CELLS 512 NUM_DESC 512) | not finished | | | | | | | | | |
-| hdr | `icn_hdr` (SID_ENTRIES 16 FRER_FUNCS 64) | 22,720 | 0 | 2,873 | 57.2 % | 23,708 of 23,708 | 0 | +316.3 / 0.0 | +37.4 | +691.1 / 0.0 | +31.2 |
-| fwd | `icn_fwd` (FDB_ENTRIES 256) | not finished | | | | | | | | | |
-| qci | `icn_qci` (FILTERS 32 GATES 8 METERS 8 FRER_FUNCS 64) | not finished | | | | | | | | | |
-| frer | `icn_frer` (FUNCS 64) | not finished | | | | | | | | | |
-| mib | `icn_mib` (NUM_SRC 19 COUNT_SRC 524264) | 10,424 | 4 | 2,395 | 43.4 % | 11,151 of 11,151 | 0 | +155.6 / 0.0 | +33.7 | +621.2 / 0.0 | +2.6 |
-| ts | `icn_ts` (NUM_SPUR 4 NUM_TRUNK 1) | not finished | | | | | | | | | |
-| regs | `icn_regs` (REGION_PRESENT 8191) | not finished | | | | | | | | | |
-| host | `icn_host` | 3,959 | 4 | 1,596 | 42.8 % | 4,259 of 4,259 | 0 | +853.3 / 0.0 | +30.2 | +933.1 / 0.0 | +10.8 |
-| time | `icn_time` | 5,385 | 0 | 750 | 56.8 % | 5,392 of 5,392 | 0 | +1110.2 / 0.0 | +19.6 | +1458.0 / 0.0 | +24.5 |
-| fe | `icn_fe` | not finished | | | | | | | | | |
-| tick | `icn_tick` (PERIOD 400000) | 101 | 0 | 16 | 63.0 % | 102 of 102 | 0 | +1522.4 / 0.0 | +5.8 | +1647.9 / 0.0 | +30.9 |
+Every row is of the present RTL of its unit. The writer, reader, MIB, time and tick units were
+laid out before the clock crossings were bounded and before the hold repair's buffer budget was
+raised. Neither change reaches them: they hold no `icn_cdc_fifo`, and none of them reached the
+old budget.
 
-Every unit that finished passed, each on its first run. The rest had not finished when these
-figures were taken: some were still routing, some were queued behind them, and the first runs of
-`icn_fe`, `icn_frer` and `icn_reassembly` were stopped, the first at pin placement (see above)
-and the others to free memory for the scheduler, and were queued again. A unit marked "not
-finished" has no layout result yet. The spur scheduler took 2 hours 24 minutes in all on four
-threads, on a machine shared with other builds, with a peak of 13.6 GB in detailed routing.
+| Unit | Module and parameters | Cells | Macros | Area (um2) | Utilization | Nets routed | DRC | WC setup WNS / TNS | WC hold | BC setup WNS / TNS | BC hold | Crossings WC / BC |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| spur_port | `icn_spur_port` (PORT 0) | 16,508 | 0 | 2,284 | 58.0 % | 16,669 of 16,669 | 0 | +461.9 / 0.0 | +29.5 | +493.1 / 0.0 | +27.7 | +461.9 / +493.1 |
+| trunk_port | `icn_trunk_port` (PORT 12) | 16,825 | 0 | 2,317 | 58.8 % | 16,927 of 16,927 | 0 | +387.7 / 0.0 | +30.9 | +468.8 / 0.0 | +5.3 | +387.7 / +468.8 |
+| reassembly | `icn_reassembly` (NUM_PORTS 14 PRESENT 4111) | 8,581 | 0 | 1,140 | 57.8 % | 8,638 of 8,638 | 0 | +1158.8 / 0.0 | +28.2 | +1483.5 / 0.0 | +28.6 | |
+| writer | `icn_bqm_writer` (PORT 0) | 2,926 | 0 | 439 | 56.2 % | 2,944 of 2,944 | 0 | +1064.9 / 0.0 | +23.2 | +1422.5 / 0.0 | +32.2 | |
+| reader | `icn_bqm_reader` (PORT 0) | 4,936 | 0 | 654 | 58.8 % | 5,054 of 5,054 | 0 | +972.2 / 0.0 | +21.7 | +1391.6 / 0.0 | +31.2 | |
+| sched_spur | `icn_sched` (PORT 0) | 49,649 | 1 | 6,452 | 55.3 % | 49,683 of 49,683 | 0 | +441.6 / 0.0 | +57.8 | +754.9 / 0.0 | +16.3 | |
+SCHED_TRUNK_ROW
+| sched_host | `icn_sched` (PORT 14) | not laid out | | | | | | | | | | |
+| sched_regs | `icn_sched_regs` (PORT_PRESENT 20495) | 2,576 | 0 | 260 | 70.1 % | 3,137 of 3,137 | 0 | +1298.1 / 0.0 | +15.8 | +1555.0 / 0.0 | +31.1 | |
+| bqm | `icn_bqm` (BUF_CELLS 512 NUM_DESC 512) | not laid out | | | | | | | | | | |
+HDR_ROW
+| fwd | `icn_fwd` (FDB_ENTRIES 256) | 14,637 | 5 | 18,863 | 30.9 % | 14,887 of 14,887 | 0 | +44.7 / 0.0 | +81.9 | +643.4 / 0.0 | +18.6 | |
+| qci | `icn_qci` (FILTERS 32 GATES 8 METERS 8 FRER_FUNCS 64) | not laid out | | | | | | | | | | |
+| frer | `icn_frer` (FUNCS 64) | 14,954 | 9 | 4,486 | 42.3 % | 15,409 of 15,409 | 0 | +229.1 / 0.0 | +62.9 | +638.1 / 0.0 | +2.8 | |
+| mib | `icn_mib` (NUM_SRC 19 COUNT_SRC 524264) | 10,424 | 4 | 2,395 | 43.4 % | 11,151 of 11,151 | 0 | +155.6 / 0.0 | +33.7 | +621.2 / 0.0 | +2.6 | |
+| ts | `icn_ts` (NUM_SPUR 4 NUM_TRUNK 1) | failed in clock tree synthesis, see below | | | | | | | | | | |
+| regs | `icn_regs` (REGION_PRESENT 8191) | not laid out | | | | | | | | | | |
+| host | `icn_host` | 3,798 | 4 | 1,586 | 42.7 % | 4,098 of 4,098 | 0 | +750.8 / 0.0 | +25.5 | +888.0 / 0.0 | +8.9 | |
+| time | `icn_time` | 5,385 | 0 | 750 | 56.8 % | 5,392 of 5,392 | 0 | +1110.2 / 0.0 | +19.6 | +1458.0 / 0.0 | +24.5 | |
+| fe | `icn_fe` | not laid out | | | | | | | | | | |
+| tick | `icn_tick` (PERIOD 400000) | 101 | 0 | 16 | 63.0 % | 102 of 102 | 0 | +1522.4 / 0.0 | +5.8 | +1647.9 / 0.0 | +30.9 | |
+
+Every unit that finished passed, each on its first run of its present RTL. The spur scheduler
+took 58 minutes on four threads with a peak of 13.6 GB in detailed routing. A second scheduler
+routed at the same time as a full-size synthesis was stopped by the kernel for lack of memory
+and resumed from its global route, so no more than one scheduler and one smaller unit are laid
+out at a time. The units marked "not laid out" have no layout of their present RTL, for lack of
+time and memory.
+
+`icn_ts` failed in clock tree synthesis. Its hold repair put 38,476 buffers on 4,629 endpoints,
+and detailed placement could not place 5,386 of them. Nearly all of these endpoints are fed from
+the unit's inputs, which the SDC gives a minimum delay of 50 ps after the ideal clock edge, while
+the flops they reach sit several hundred ps down the unit's clock tree. At the top level those
+inputs come from flops on the same tree, so the repair is for a delay that the assembled switch
+would not have. Taking a unit's input delays from the clock arrival at one of its own flops
+(`set_input_delay -reference_pin`) would model that, but it was not tried, because it changes the
+constraints of every unit already signed off.
+
+The hold repair after clock tree synthesis and after global routing may add as many buffers as
+the unit has cells (`syn/repair_buffers.tcl`). With the stock budget of 20 %, `icn_fwd` stopped
+in clock tree synthesis after 3,303 buffers with hold still at -89 ps. With the larger budget
+the same repair met hold with 3,579.
 
 ## Gate-level check
 
@@ -464,7 +482,8 @@ ends with `TEST PASSED`.
 
 ### Results
 
-The present design passes `make gate GATE_CONFIG=layout`. Its layout netlist leaves reset with
+The design before the fixes of the later review cases passed `make gate GATE_CONFIG=layout`, and
+the check was not run again on the present design. Its layout netlist left reset with
 every control output known, `ICN_REG_ID` reads `0x49434E54`, all four spurs start the flooded
 frame within 1.2 us, trunk 0 does not send it back, and every port has left reset at the end.
 The run ended after 16.3 us of simulated time, and the data outputs were known too by then.
