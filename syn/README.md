@@ -395,11 +395,11 @@ old budget.
 | writer | `icn_bqm_writer` (PORT 0) | 2,926 | 0 | 439 | 56.2 % | 2,944 of 2,944 | 0 | +1064.9 / 0.0 | +23.2 | +1422.5 / 0.0 | +32.2 | |
 | reader | `icn_bqm_reader` (PORT 0) | 4,936 | 0 | 654 | 58.8 % | 5,054 of 5,054 | 0 | +972.2 / 0.0 | +21.7 | +1391.6 / 0.0 | +31.2 | |
 | sched_spur | `icn_sched` (PORT 0) | 49,649 | 1 | 6,452 | 55.3 % | 49,683 of 49,683 | 0 | +441.6 / 0.0 | +57.8 | +754.9 / 0.0 | +16.3 | |
-SCHED_TRUNK_ROW
+| sched_trunk | `icn_sched` (PORT 12) | 47,690 | 1 | 6,212 | 55.6 % | 47,734 of 47,734 | 0 | +440.7 / 0.0 | +66.9 | +744.2 / 0.0 | +13.3 | |
 | sched_host | `icn_sched` (PORT 14) | not laid out | | | | | | | | | | |
 | sched_regs | `icn_sched_regs` (PORT_PRESENT 20495) | 2,576 | 0 | 260 | 70.1 % | 3,137 of 3,137 | 0 | +1298.1 / 0.0 | +15.8 | +1555.0 / 0.0 | +31.1 | |
 | bqm | `icn_bqm` (BUF_CELLS 512 NUM_DESC 512) | not laid out | | | | | | | | | | |
-HDR_ROW
+| hdr | `icn_hdr` (SID_ENTRIES 16 FRER_FUNCS 64 PORT_PRESENT 20495) | 21,963 | 0 | 2,785 | 57.2 % | 22,931 of 22,931 | 0 | +269.8 / 0.0 | +26.2 | +680.1 / 0.0 | +28.5 | |
 | fwd | `icn_fwd` (FDB_ENTRIES 256) | 14,637 | 5 | 18,863 | 30.9 % | 14,887 of 14,887 | 0 | +44.7 / 0.0 | +81.9 | +643.4 / 0.0 | +18.6 | |
 | qci | `icn_qci` (FILTERS 32 GATES 8 METERS 8 FRER_FUNCS 64) | not laid out | | | | | | | | | | |
 | frer | `icn_frer` (FUNCS 64) | 14,954 | 9 | 4,486 | 42.3 % | 15,409 of 15,409 | 0 | +229.1 / 0.0 | +62.9 | +638.1 / 0.0 | +2.8 | |
@@ -412,10 +412,10 @@ HDR_ROW
 | tick | `icn_tick` (PERIOD 400000) | 101 | 0 | 16 | 63.0 % | 102 of 102 | 0 | +1522.4 / 0.0 | +5.8 | +1647.9 / 0.0 | +30.9 | |
 
 Every unit that finished passed, each on its first run of its present RTL. The spur scheduler
-took 58 minutes on four threads with a peak of 13.6 GB in detailed routing. A second scheduler
-routed at the same time as a full-size synthesis was stopped by the kernel for lack of memory
-and resumed from its global route, so no more than one scheduler and one smaller unit are laid
-out at a time. The units marked "not laid out" have no layout of their present RTL, for lack of
+took 58 minutes on four threads with a peak of 13.6 GB in detailed routing. The trunk
+scheduler's detailed routing, run beside a full-size synthesis, was stopped by the kernel for
+lack of memory and run again from its global route, so no more than one scheduler and one
+smaller unit should be laid out at a time. The units marked "not laid out" have no layout of their present RTL, for lack of
 time and memory.
 
 `icn_ts` failed in clock tree synthesis. Its hold repair put 38,476 buffers on 4,629 endpoints,
