@@ -2145,8 +2145,8 @@ Timing and synthesis
   ps down the clock tree, so every input path is repaired for the whole insertion delay. A
   minimum input delay taken from the clock arrival at a flop of the unit would model a
   neighbouring unit better, but it was not tried, so as not to change the constraints of the
-  units already signed off. ``icn_bqm``, ``icn_qci``, ``icn_regs``, ``icn_fe`` and the host port's
-  scheduler have no layout of their present RTL, for lack of time and memory. The wiring at the top
+  units already signed off. ``icn_bqm``, ``icn_qci``, ``icn_regs`` and the host port's scheduler
+  have no layout of their present RTL, for lack of time and memory. The wiring at the top
   level between the units is not laid out by this flow at all.
 * An earlier layout of the whole layout build placed the packet buffer's write enable across 24
   macros and about 400 um with only 0.21 ns of slack, before clock tree and routing. Every bank

@@ -84,7 +84,7 @@ reading that no test drives, are listed in `doc/verification.rst`.
 | Core clock, worst setup slack at the slow corner after full-size synthesis, before placement (ideal clocks, fanout trees of `BUFx4` above 24 loads) | 400 MHz | met: +1.33 ns, no failing endpoint; worst path inside the Qci gate engine, 13 cells. Every bounded clock crossing met, the tightest the timestamp pointers with +355 ps of their 500 ps | `make synth` |
 | Cells after full-size synthesis | none stated | 1,389,664 (210,661 of them flops), 338,326 um2 with the macros; per unit in the synthesis README | `make synth` |
 | RAM macros after full-size synthesis | none stated | 40 `fakeram7_2048x39` and 42 `fakeregfile_128x64`, 145,712 um2 | `make synth` |
-| Layout of the four-spur, one-trunk build, unit by unit (see the synthesis README) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | missed: 15 of the 21 units pass on their present RTL (the spur scheduler, 49,649 cells, +0.44 ns setup and +0.06 ns hold at WC; the spur port with its clock crossings +0.46 ns at WC), `icn_ts` failed in its hold repair, `icn_bqm`, `icn_qci`, `icn_regs`, `icn_fe` and the host port's scheduler have no layout of their present RTL, and the top-level wiring between units is not laid out | `make pnr` |
+| Layout of the four-spur, one-trunk build, unit by unit (see the synthesis README) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | missed: 16 of the 21 units pass on their present RTL (the spur scheduler, 49,649 cells, +0.44 ns setup and +0.06 ns hold at WC; the spur port with its clock crossings +0.46 ns at WC), `icn_ts` failed in its hold repair, `icn_bqm`, `icn_qci`, `icn_regs` and the host port's scheduler have no layout of their present RTL, and the top-level wiring between units is not laid out | `make pnr` |
 | Layout build's netlist from X in Icarus: control outputs known after reset, ID read, a frame from trunk 0 flooded and started on all four spurs | pass | pass on the design before the fixes of the later review cases (659,540 cells, 16.3 us simulated in 996 CPU seconds); not run again on the present design | `make synth-layout`, `make gate GATE_CONFIG=layout` |
 
 The top-level figures are printed by `make test` (`blocking_spur_ns`, `timestamp_worst_cycles`,

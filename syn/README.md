@@ -408,7 +408,7 @@ old budget.
 | regs | `icn_regs` (REGION_PRESENT 8191) | not laid out | | | | | | | | | | |
 | host | `icn_host` | 3,798 | 4 | 1,586 | 42.7 % | 4,098 of 4,098 | 0 | +750.8 / 0.0 | +25.5 | +888.0 / 0.0 | +8.9 | |
 | time | `icn_time` | 5,385 | 0 | 750 | 56.8 % | 5,392 of 5,392 | 0 | +1110.2 / 0.0 | +19.6 | +1458.0 / 0.0 | +24.5 | |
-| fe | `icn_fe` | not laid out | | | | | | | | | | |
+| fe | `icn_fe` | 23,641 | 0 | 2,985 | 59.5 % | 26,294 of 26,294 | 0 | +6.5 / 0.0 | +34.0 | +554.3 / 0.0 | +28.7 | |
 | tick | `icn_tick` (PERIOD 400000) | 101 | 0 | 16 | 63.0 % | 102 of 102 | 0 | +1522.4 / 0.0 | +5.8 | +1647.9 / 0.0 | +30.9 | |
 
 Every unit that finished passed, each on its first run of its present RTL. The spur scheduler
