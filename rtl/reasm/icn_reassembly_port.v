@@ -126,6 +126,21 @@ module icn_reassembly_port (
     else ctx_end_status = ICN_RSN_OK;
   end
 
+  // Abort of the open frame as REASSEMBLY: a frame with bytes passed ends on the stream, and one
+  // without is reported as a drop event.
+  task abort_open_frame;
+    begin
+      ev_ass_error <= 1'b1;
+      if (ctx_passed) begin
+        prx_end    <= 1'b1;
+        prx_status <= ICN_RSN_REASSEMBLY;
+      end else begin
+        ev_drop        <= 1'b1;
+        ev_drop_reason <= ICN_RSN_REASSEMBLY;
+      end
+    end
+  endtask
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ctx_open_q     <= 1'b0;
@@ -164,14 +179,7 @@ module icn_reassembly_port (
         if (!in_cont_q) begin
           // start fragment: abort an open frame, open the new one
           if (ctx_open_q) begin
-            ev_ass_error <= 1'b1;
-            if (ctx_passed) begin
-              prx_end    <= 1'b1;
-              prx_status <= ICN_RSN_REASSEMBLY;
-            end else begin
-              ev_drop        <= 1'b1;
-              ev_drop_reason <= ICN_RSN_REASSEMBLY;
-            end
+            abort_open_frame;
           end
           ctx_open_q  <= 1'b1;
           ctx_over_q  <= 1'b0;
@@ -193,14 +201,7 @@ module icn_reassembly_port (
             ctx_multi_q <= 1'b1;
             pkt_pass_q  <= 1'b1;
           end else begin
-            ev_ass_error <= 1'b1;
-            if (ctx_passed) begin
-              prx_end    <= 1'b1;
-              prx_status <= ICN_RSN_REASSEMBLY;
-            end else begin
-              ev_drop        <= 1'b1;
-              ev_drop_reason <= ICN_RSN_REASSEMBLY;
-            end
+            abort_open_frame;
             ctx_open_q <= 1'b0;
             pkt_pass_q <= 1'b0;
           end
@@ -238,14 +239,7 @@ module icn_reassembly_port (
 
         end else if (!pkt_active_q && ctx_open_q && in_status_q == ICN_RSN_RX_RESET) begin
           // receive reset between mPackets
-          ev_ass_error <= 1'b1;
-          if (ctx_passed) begin
-            prx_end    <= 1'b1;
-            prx_status <= ICN_RSN_REASSEMBLY;
-          end else begin
-            ev_drop        <= 1'b1;
-            ev_drop_reason <= ICN_RSN_REASSEMBLY;
-          end
+          abort_open_frame;
           ctx_open_q <= 1'b0;
         end
       end
