@@ -120,7 +120,8 @@ a false carrier, which is ignored and not counted. A burst whose ``rx_dv`` falls
 is ignored.
 
 The transmitter sends seven 55 bytes, the SFD, the frame, and keeps at least 12 idle byte times
-between frames. The FCS is the IEEE 802.3 CRC-32 over the frame.
+between frames, except after a stall cut-off (see "Port guards"). The FCS is the IEEE 802.3
+CRC-32 over the frame.
 
 A received frame is discarded and counted at its ingress port when one of these holds, and the
 first row that matches gives the reason:
@@ -563,7 +564,8 @@ SMD-R 19   respond                                 60 zero bytes and an mCRC
 
 An mPacket with SMD-E, SMD-S, SMD-V or SMD-R has seven preamble bytes (55). One with SMD-C has
 six. On the MII each byte is sent low nibble first, as for any frame, so an SMD is two nibbles.
-Every mPacket is followed by at least 12 idle byte times.
+Every mPacket is followed by at least 12 idle byte times, except after a stall cut-off (see "Port
+guards").
 
 The frame count of SMD-S advances by one, modulo 4, for each preemptable frame sent, and SMD-C
 repeats the frame count of its frame. The fragment count is 0 in the first continuation of a
@@ -1091,8 +1093,9 @@ counts ``TX_UNDERRUN``. The port stays up.
 
 ``TX_MAX_BYTES`` counts preamble and SFD. A byte-limit cut-off sends ``tx_er`` before the flush.
 A stall cut-off flushes at once and holds the line half in reset, so ``tx_en`` falls without a
-clock edge and no ``tx_er`` is sent. ``PORT_STATUS`` bit 3 is also set during a watchdog flush,
-and bit 2 during the reset walk.
+clock edge and no ``tx_er`` is sent. The idle before the next frame then counts only the transmit
+clock cycles after the clock returns, at least 9. ``PORT_STATUS`` bit 3 is also set during a
+watchdog flush, and bit 2 during the reset walk.
 
 Each frame the MAC takes for transmission is counted once: as ``TX_FRAMES`` when the last byte
 of its 12-byte gap has been written, as ``TX_UNDERRUN``, or as ``PORT_DOWN``. A transmit reset,

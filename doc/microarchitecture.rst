@@ -581,7 +581,9 @@ the gap is 9.6 us). The codec therefore times 12 byte times in core cycles from 
 first sees the reset (321 cycles a byte on a spur, 4 on a trunk, rounded up over the clock
 tolerances), and it neither starts an mPacket nor opens the port before that time is over. On a
 trunk the handshake alone takes about 10 byte times, so the wait matters there only for the
-shortest resets.
+shortest resets. A stopped transmit clock hides that time from the PHY: after a stall cut-off the
+idle it sees is only what the handshake and the release of the line half's reset take once the
+clock returns (see the interface specification, "Port guards").
 
 The scheduler drives ``hold`` into the port. The merge configuration comes from the port
 registers (``cfg_mm_*``). Verify timing uses ``tick_1ms``, a one-cycle pulse every 400,000 core

@@ -2232,10 +2232,9 @@ Checkers and models
   ``JABBER`` or ``RX_TIMEOUT`` drop and the ``RX_CUTOFF`` that the switch counts for a guard cut in
   such a burst. ``top-rx_reason_preamble`` cuts only bursts that go on to their SFD. This was found
   by the test's writer, and no test drives the case.
-* After a stall cut-off while the transmit clock is stopped, ``tx_en`` falls without a clock edge,
-  and a frame sent soon after the clock comes back can follow the cut frame by only 9 transmit
-  clock cycles. ``unit-spur_mac`` waits 20 us before it sends, to step around this. It was seen
-  in that bench, and no top-level test drives it.
+* No test checks the idle before the first frame after a stall cut-off with a stopped transmit
+  clock, which the interface specification bounds in "Port guards". ``unit-spur_mac`` sends its
+  next frame more than 40 us after the clock returns, and no top-level test drives the case.
 * The pointers and the storage of the clock-crossing FIFO have no reset, against the rule that
   all control state is reset. The handshake clears both pointers in every episode before either
   half leaves reset, because an asynchronous clear would reach the other half while it still
