@@ -83,6 +83,12 @@ export CORE_UTILIZATION = $(word 3,$(icn_unit_line))
 export CORE_MARGIN      = 2
 # Units have thousands of ports on a small die, so pins may sit on every track.
 export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+# The core clock pin sits over the middle of the core (see syn/clock_pin.tcl).
+export PRE_IO_PLACEMENT_TCL = $(ICN_ROOT)/syn/clock_pin.tcl
+# Sink clusters of at most 40 um, and over 400 of them are clustered again (at 160 um), because
+# with the stock clusters the nets into the leaf buffers of icn_bqm had up to 300 ps of wire delay.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -sink_clustering_levels 2 \
+                  -sink_clustering_max_diameter 40
 else
 export DIE_AREA         = 0 0 570 570
 export CORE_AREA        = 5 5 565 565

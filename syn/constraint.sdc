@@ -12,7 +12,10 @@ set icn_unit [expr {[llength [get_ports -quiet clk_core]] == 0 ||
                     [llength [get_ports -quiet apb_psel]] == 0}]
 set core_clock_port [get_ports -quiet clk_core]
 if {[llength $core_clock_port] == 0} {
-  set core_clock_port [get_ports clk]
+  set core_clock_port [get_ports -quiet clk]
+}
+if {[llength $core_clock_port] == 0} {
+  error "no core clock port, clk_core or clk"
 }
 create_clock -name clk_core -period $clk_period $core_clock_port
 

@@ -29,10 +29,43 @@ def fifo_units(build):
     return units
 
 
-def figures(run, crossings):
+def layout_units(build):
+    """Unit and module of every line of syn/layout_units"""
+    units = {}
+    for line in (build / "src" / "syn" / "layout_units").read_text().splitlines():
+        fields = line.split("#")[0].split()
+        if len(fields) >= 2:
+            units[fields[0]] = fields[1]
+    return units
+
+
+def unlisted_modules(build, units):
+    """Modules instantiated by icn_switch that no line of syn/layout_units lays out"""
+    text = (build / "src" / "rtl" / "top" / "icn_switch.v").read_text()
+    used = set(re.findall(r"^\s*(icn_\w+)\s*(?:#|\w+\s*\()", text, re.M))
+    # The core reset synchronizer is two flops, which synthesis flattens into the top.
+    used.discard("icn_reset_sync")
+    if not used:
+        raise ValueError("no unit instance found in icn_switch")
+    return sorted(used - set(units.values()))
+
+
+def slack(text):
+    """A slack in ps. The sign is taken from the text, so -0.000 counts as negative."""
+    value = float(text)
+    if abs(value) >= 1e20:
+        raise ValueError("a corner has no timed path")
+    return -abs(value) - 1e-9 if text.startswith("-") else value
+
+
+def figures(run, unit, crossings):
     base = Path(run)
-    logs = next(base.glob("logs/asap7/*/base"))
-    reports = next(base.glob("reports/asap7/*/base"))
+    # The flow must have ended well, so that no report of an earlier run is read.
+    status = (base / "flow.rc").read_text().strip()
+    if status != "0":
+        raise ValueError(f"the flow ended with status {status}, see {base / 'flow.log'}")
+    logs = base / "logs" / "asap7" / f"icn_{unit}" / "base"
+    reports = base / "reports" / "asap7" / f"icn_{unit}" / "base"
     route = json.loads((logs / "5_2_route.json").read_text())
     final = json.loads((logs / "6_report.json").read_text())
     lines = (reports / "6_layout_summary.rpt").read_text().splitlines()
@@ -52,16 +85,20 @@ def figures(run, crossings):
     row["crossing"] = {}
     for line in lines[1:]:
         match = re.fullmatch(
-            r"corner (\w+) setup_ws (-?[\d.]+) setup_tns (-?[\d.]+) hold_ws (-?[\d.]+)", line)
+            r"corner (\w+) setup_ws (-?[\d.e+]+) setup_tns (-?[\d.e+]+) hold_ws (-?[\d.e+]+)", line)
         if match:
-            row[match[1]] = tuple(float(value) for value in match.group(2, 3, 4))
+            row[match[1]] = tuple(slack(value) for value in match.group(2, 3, 4))
             continue
-        match = re.fullmatch(r"crossing (\w+) (\w+) ends (\d+) unbounded (\d+) ws (-?[\d.]+)", line)
+        match = re.fullmatch(r"untimed (.*)", line)
+        if match:
+            raise ValueError(f"untimed: {match[1]}")
+        match = re.fullmatch(r"crossing (\w+) (\w+) ends (\d+) unbounded (\d+) ws (-?[\d.e+]+)",
+                             line)
         if not match:
             raise ValueError(f"cannot parse '{line}'")
         if int(match[4]):
             raise ValueError(f"{match[4]} paths of {match[2]} at {match[1]} miss their bound")
-        row["crossing"][match[1], match[2]] = float(match[5])
+        row["crossing"][match[1], match[2]] = slack(match[5])
     for corner in CORNERS:
         if corner not in row:
             raise ValueError(f"no figures for corner {corner}")
@@ -83,9 +120,18 @@ def main():
         print(f"cannot tell the units with clock-crossing FIFOs: {type(error).__name__} {error}")
         sys.exit(1)
     clean = True
+    try:
+        units = layout_units(build)
+        unlisted = unlisted_modules(build, units)
+    except (OSError, ValueError) as error:
+        print(f"cannot read the unit list: {type(error).__name__} {error}")
+        sys.exit(1)
+    if unlisted:
+        print(f"not laid out by any unit: {' '.join(unlisted)}")
+        clean = False
     for unit in sys.argv[2:]:
         try:
-            row = figures(build / unit, unit in with_fifos)
+            row = figures(build / unit, unit, unit in with_fifos)
         except (OSError, StopIteration, KeyError, ValueError, IndexError) as error:
             print(f"{unit:<12} no result: {type(error).__name__} {error}")
             clean = False
@@ -101,6 +147,10 @@ def main():
                 any(min(row[c][0], row[c][2]) < 0 for c in CORNERS) or \
                 any(ws < 0 for ws in row["crossing"].values()):
             clean = False
+    missing = [unit for unit in units if unit not in sys.argv[2:]]
+    if missing:
+        print(f"partial run, not laid out: {' '.join(missing)}")
+        clean = False
     sys.exit(0 if clean else 1)
 
 

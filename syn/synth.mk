@@ -57,9 +57,19 @@ PNR_UNITS ?= $(shell awk '!/^\#/ && NF { print $$1 }' syn/layout_units)
 PNR_JOBS  ?= 2
 PNR_CORES ?= 4
 
+# Detailed routing of a unit may take over 10 GB (13.6 GB for a scheduler, about 10 GB for a port
+# unit), so two at once do not fit in 24 GB. Every unit runs up to global routing beside the
+# others and then waits on a lock for detailed routing and the final reports.
+PNR_LOCK  ?= $(PNR_BUILD)/route.lock
+
+pnr_flow = TMPDIR=/tmp MAKEFLAGS= $(2) $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(PNR_BUILD)/src/syn/config.mk WORK_HOME=$(PNR_BUILD)/$(1) ICN_UNIT=$(1) \
+    NUM_CORES=$(PNR_CORES) $(3)
+
 pnr: flow-home
+	@test -n "$(strip $(PNR_UNITS))" || (echo "PNR_UNITS names no unit"; exit 1)
 	$(call syn_snapshot,$(PNR_BUILD))
-	rm -f $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/flow.rc)
+	rm -rf $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit))
 	-$(MAKE) --no-print-directory -j$(PNR_JOBS) $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/flow.rc)
 	python3 syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS) > $(PNR_BUILD)/summary.txt; \
 	    rc=$$?; cat $(PNR_BUILD)/summary.txt; exit $$rc
@@ -67,9 +77,8 @@ pnr: flow-home
 $(PNR_BUILD)/%/flow.rc:
 	@mkdir -p $(@D)
 	@echo "layout of $* started"
-	@cd $(@D) && TMPDIR=/tmp MAKEFLAGS= $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	    DESIGN_CONFIG=$(PNR_BUILD)/src/syn/config.mk WORK_HOME=$(@D) ICN_UNIT=$* \
-	    NUM_CORES=$(PNR_CORES) > flow.log 2>&1; echo $$? > flow.rc
+	@cd $(@D) && { $(call pnr_flow,$*,,grt) && $(call pnr_flow,$*,flock $(PNR_LOCK)); } \
+	    > flow.log 2>&1; echo $$? > flow.rc
 	@echo "layout of $* ended with status $$(cat $@)"
 
 # Layout build, synthesis only, for the gate-level check

@@ -343,14 +343,15 @@ The microarchitecture document (Table sizes) gives the reason for each value.
 
 The whole layout build is still far past what routes on this machine (about 30,000 cells an
 hour, and 60,000 cells in 18 GB), because each of its six schedulers alone is about 50,000 cells.
-`make pnr` therefore lays it out unit by unit. Every unit instantiated by `icn_switch` is listed
-in `syn/layout_units` with the parameters its instance has in the layout build and a core
-utilization, and the flow runs once per unit from the same `syn/config.mk` and
-`syn/constraint.sdc`. `ICN_UNIT` selects the unit, the unit's module becomes the design, and the
+`make pnr` therefore lays it out unit by unit. Every unit instantiated by `icn_switch` but the
+core reset synchronizer is listed in `syn/layout_units` with the parameters its instance has in
+the layout build and a core utilization, and the flow runs once per unit from the same
+`syn/config.mk` and `syn/constraint.sdc`. `ICN_UNIT` selects the unit, the unit's module becomes the design, and the
 core is sized from its cells and macros. Units of one kind differ only in their port number, so
 one instance stands for all of them (spur 0 for the spur ports, writers, readers and the spur
-schedulers). The wiring at the top, with the small modules that synthesis flattens into it, is
-not laid out.
+schedulers). The host port's writer, reader and scheduler have lines of their own, because the
+host port's logic differs. The wiring at the top, with the small modules that synthesis
+flattens into it, is not laid out.
 
 The SDC constrains a unit the way the top's APB ports are constrained. Its core clock is `clk`
 (or `clk_core` in a port unit), every other input and output gets 750 ps outside the unit, that
@@ -361,15 +362,59 @@ A unit has thousands of ports on a small die, so pins may sit on every track
 (`PLACE_PINS_ARGS`). The first try with the default spacing of two tracks stopped
 in pin placement on `icn_fe`, whose 3,148 pins did not fit.
 
+### Clock tree and hold repair
+
+The SDC times a unit's ports against the ideal clock, while its own flops sit down the clock
+tree, so every path from an input to a flop must be delayed by the tree's insertion delay to
+meet hold. We keep that delay small and make the repair cheap.
+
+* The core clock pin is placed on M7 over the middle of the core (`syn/clock_pin.tcl`), as a
+  block's clock arrives from the tree above it. With the pin on the die edge, as the pin placer
+  put it, the tree of `icn_bqm` began with about 370 ps of buffered wire from the pin to its root.
+* Clock tree synthesis clusters the sinks in clusters of at most 40 um, and clusters these again
+  at 160 um when there are over 400 of them (`CTS_ARGS`). With the stock clusters, the nets into
+  the leaf buffers of `icn_bqm` had up to 300 ps of wire delay.
+* The timing repair after clock tree synthesis and after global routing may add as many buffers
+  as the unit has cells, and it may use the library's hold buffers (`HB1xp67` to `HB4xp67`),
+  which the platform otherwise keeps out of use (`syn/repair_buffers.tcl`). With `BUFx2` alone
+  the hold repair of `icn_ts` inserted 38,476 buffers, which detailed placement could not fit,
+  and with the hold buffers it inserted 5,127. With the stock budget of 20 %, `icn_fwd` stopped
+  in clock tree synthesis after 3,303 buffers with hold still at -89 ps.
+
+The two clock tree settings were measured on the placed `icn_bqm` (BUF_CELLS 512, NUM_DESC 512,
+core utilization 50 %) by running clock tree synthesis alone, before any timing repair.
+
+| Clock tree | Insertion delay at WC, least / most (ps) | WC setup WNS | WC hold WNS | BC hold WNS |
+| --- | --- | --- | --- | --- |
+| stock flow, pin on the die edge | 436 / 1,138 | -3.1 | -985.6 | -670.2 |
+| pin over the middle of the core | 269 / 830 | +304.3 | -678.2 | -469.6 |
+| and the clusters of `CTS_ARGS` | 198 / 705 | +334.3 | -509.8 | -344.0 |
+
+Other settings tried on the same placement with the pin on the edge did less. Clusters of at
+most 30 sinks and 40 um gave -907.5 ps of WC hold, and buffers every 40 um gave -984.9 ps.
+
+### Running and checking
+
+Detailed routing of a unit may take over 10 GB (13.6 GB for a scheduler, and about 10 GB was
+seen for the spur port), so two at once do not fit in 24 GB. Every unit therefore runs up to
+global routing beside the others, `PNR_JOBS` at a time, and then waits on a lock (`PNR_LOCK`)
+for detailed routing and the final reports. A unit waiting on the lock keeps its job slot. `PNR_CORES` sets the threads of each step. Each
+unit's folder is removed before its run, so no report of an earlier run can be read.
+
 A unit passes when every net is routed, the router reports no DRC violation, and setup and
 hold slack are non-negative at both the slow (WC) and fast (BC) corners after extraction.
 `syn/layout_summary.tcl` runs at the end of the flow and writes the routed nets, each
-corner's slack and the slack of each group of bounded clock crossings, and `syn/pnr_report.py`
-reads that file and the flow's metrics and prints one line per unit to `build/pnr/summary.txt`.
-It fails on a missing report, a line it cannot parse, a port unit without every crossing group
-at both corners, or a unit that does not pass. A port unit passes only when its crossing
-slacks are non-negative too. `PNR_UNITS` selects units, `PNR_JOBS` runs several at once and
-`PNR_CORES` sets the threads of each.
+corner's slack to 1 fs, the slack of each group of bounded clock crossings, and every finding
+of the timing check (an unclocked flop, an unconstrained endpoint, a port without a delay, or a
+loop). Only the forwarded transmit clock of a trunk is an output without a delay, as at the
+top. `syn/pnr_report.py` reads that file and the flow's metrics and prints one line per unit to
+`build/pnr/summary.txt`. A unit fails on a flow that did not end well, a missing report, a line
+that cannot be parsed, a timing-check finding, a corner without a timed path, a slack that
+prints as negative (-0.000 included), or a port unit without every crossing group at both
+corners or with a negative crossing slack. The run fails as well when a module instantiated
+by `icn_switch` has no line in `syn/layout_units`, or when `PNR_UNITS` leaves a unit out. The
+core reset synchronizer (`icn_reset_sync`, two flops) is the one module exempt, because synthesis
+flattens it into the top.
 
 The macro placer leaves channels of about 4 um between macros, which hold no standard-cell
 rows. A buffer that timing repair drops into such a channel must travel further than the
