@@ -1140,6 +1140,13 @@ unit testbenches (two thirds of their time is builds), the three builds of ``tb_
 checkers' third of every top-level run. The wall time of a whole run at eight jobs on an idle
 machine was not measured.
 
+The newest whole run, ``.ci/run`` from a clean clone with an empty HOME and ``JOBS=4``, on a
+machine that was running layouts on four to eight threads all the while, passed in 127 minutes
+of wall time and 309 CPU minutes by ``/usr/bin/time``. Its tests took 232 CPU minutes by the
+runner's sum, and the FIFO's order proof ran out of its 30 minutes. CPU time measured beside the
+layouts can be higher than on an idle machine, so this run does not tell whether the design's own
+cost has grown.
+
 Model checking
 --------------
 
@@ -2138,20 +2145,27 @@ Timing and synthesis
   the check has not run at gate level (synthesis README, "Gate-level check"). The netlist of the
   design before the present FIFO reset handshake failed the check, with its transmit enables
   unknown after the init walk.
-* ``make pnr`` lays the layout build out unit by unit (synthesis README, "Layout"), and not every
-  unit has a result on the present design. ``icn_ts`` failed: its hold repair put 38,476 buffers
-  on 4,629 endpoints and detailed placement could not place 5,386 of them. Its inputs, like every
-  unit's, are constrained 50 ps after the ideal clock edge, while its flops sit several hundred
-  ps down the clock tree, so every input path is repaired for the whole insertion delay. A
-  minimum input delay taken from the clock arrival at a flop of the unit would model a
-  neighbouring unit better, but it was not tried, so as not to change the constraints of the
-  units already signed off. ``icn_bqm``, ``icn_qci``, ``icn_regs`` and the host port's scheduler
-  have no layout of their present RTL, for lack of time and memory. The wiring at the top
-  level between the units is not laid out by this flow at all.
+* ``make pnr`` fails, because ``icn_bqm`` does not route. On the present flow its global route
+  ends with 15,258 overflowing routing resources (GRT-0116), and all 6,322 congested regions lie
+  within 60 um of the die edge, 93 % of them within 20 um, where its 7,197 pins sit. Before
+  that, at 50 % core utilization on a 377 um die, the repair after clock tree synthesis found
+  no setup violation, but its hold repair left 159 endpoints at most 187 ps short at WC, and
+  setup 8.9 ps short. A second call of the same repair on that
+  placement closed them with 382 more buffers (+0.7 ps at WC, 0.0 at BC), but the flow makes
+  one call. Pins on more layers or spread along the whole edge, and a repair that is called
+  again while it makes progress, are the next steps. None was tried in a full run.
+* Of the other units, only ``icn_ts`` and ``icn_fe`` were laid out on the present flow, and both
+  pass (synthesis README, "Layout results"). The host port's scheduler and writer pass on the
+  flow before the clock pin and the sink clusters, and every other unit passes on the flow
+  before the hold buffers as well. These were not laid out again after the last change to the
+  flow, and the host port's reader has no layout. No complete ``make pnr`` of the present flow
+  has run, because the units route one at a time and a single detailed route takes up to
+  99 minutes and 18.9 GB. The wiring at the top level between the units is not laid out by
+  this flow at all.
 * An earlier layout of the whole layout build placed the packet buffer's write enable across 24
   macros and about 400 um with only 0.21 ns of slack, before clock tree and routing. Every bank
-  now registers its own copy of the access, and the layout build's buffer has 8 macros, but the
-  buffer manager's own layout has not finished, so the gain is not confirmed.
+  now registers its own copy of the access, and the layout build's buffer has 8 macros. The
+  buffer manager's own layout has not routed, so the gain is not confirmed after routing.
 * After the changes of the fit check, ``make synth-units`` was rerun for ``icn_sched_window``
   (+0.74 ns from ``time_step`` to ``commit_applied``, +1.64 ns register to register) and
   ``icn_mac_merge`` (+0.74 ns from ``e_valid`` to ``p_ready``, +1.90 ns register to register).
@@ -2292,8 +2306,8 @@ Coverage and CI
   CPU time for a machine with two cores. Two rounds of changes cut it from about 308 CPU minutes
   to about 217 (a second, small build of ``tb_top``, line clocks whose falling edges come on core
   clock edges, and model calls compiled once). The layout build of ``tb_top`` and the tests of the
-  later review cases brought it back to about 240 in the last rehearsal (see "CPU time of a CI
-  run"). What remains is mostly in the 17 full-size tests, the unit testbenches' builds, the
+  later review cases brought it back to about 240 in one rehearsal, and the newest run, beside
+  layout runs, took 309 (see "CPU time of a CI run"). What remains is mostly in the 17 full-size tests, the unit testbenches' builds, the
   checkers' third of every top-level run, and the 30 minutes the FIFO's order proof takes when it
   runs out of time.
 * ``unit-bqm`` waits for the first init walk after power-up without a bound of its own, unlike the

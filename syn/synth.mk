@@ -57,8 +57,8 @@ PNR_UNITS ?= $(shell awk '!/^\#/ && NF { print $$1 }' syn/layout_units)
 PNR_JOBS  ?= 2
 PNR_CORES ?= 4
 
-# Detailed routing of a unit may take over 10 GB (13.6 GB for a scheduler, about 10 GB for a port
-# unit), so two at once do not fit in 24 GB. Every unit runs up to global routing beside the
+# Detailed routing of a unit may take over 10 GB (18.9 GB for icn_ts, 13.6 GB for a scheduler),
+# so two at once do not fit in 24 GB. Every unit runs up to global routing beside the
 # others and then waits on a lock for detailed routing and the final reports.
 PNR_LOCK  ?= $(PNR_BUILD)/route.lock
 

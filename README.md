@@ -79,12 +79,12 @@ reading that no test drives, are listed in `doc/verification.rst`.
 | RTL lines hit, unit testbenches and, for the one file only `tb_top` builds with points, the top-level tests | 90 % | 99.2 % (5,952 of 5,999); 6 files, the top level among them, hold only instances and continuous assignments and have no line points | `make coverage` |
 | RTL branches taken, the same runs | 90 % | 98.3 % (2,821 of 2,871) | `make coverage` |
 | Cover points of the test plan hit, every unit and top-level test | all 49 | 49 of 49 | `make coverage` |
-| CI run, `.ci/run` from a clean clone with an empty HOME | about 30 minutes on 8 cores, and about 200 minutes of CPU time | missed: lint, elab, builds and tests took 203 CPU minutes and 72 minutes of wall time at four jobs on a machine shared with layout runs, and coverage, formal and mutants 35 more (about 240 in all); the wall time of a whole run at eight jobs on an idle machine was not measured | `.ci/run` with `/usr/bin/time`, see the verification plan |
+| CI run, `.ci/run` from a clean clone with an empty HOME | about 30 minutes on 8 cores, and about 200 minutes of CPU time | missed: the newest run passed in 127 minutes and 309 CPU minutes at four jobs beside layout runs on four to eight threads; an earlier one took about 240 CPU minutes; the wall time of a whole run at eight jobs on an idle machine was not measured | `.ci/run` with `/usr/bin/time`, see the verification plan |
 | Core clock, worst setup slack of each of 14 core units synthesized alone at the slow corner (ideal clock, no placement, 30 % of the cycle outside the unit's ports) | 400 MHz | met by every unit: worst +0.40 ns (`icn_fe`, port to port), worst register to register +1.22 ns (`icn_time`); see the synthesis README | `make synth-units` |
 | Core clock, worst setup slack at the slow corner after full-size synthesis, before placement (ideal clocks, fanout trees of `BUFx4` above 24 loads) | 400 MHz | met: +1.33 ns, no failing endpoint; worst path inside the Qci gate engine, 13 cells. Every bounded clock crossing met, the tightest the timestamp pointers with +355 ps of their 500 ps | `make synth` |
 | Cells after full-size synthesis | none stated | 1,389,664 (210,661 of them flops), 338,326 um2 with the macros; per unit in the synthesis README | `make synth` |
 | RAM macros after full-size synthesis | none stated | 40 `fakeram7_2048x39` and 42 `fakeregfile_128x64`, 145,712 um2 | `make synth` |
-| Layout of the four-spur, one-trunk build, unit by unit (see the synthesis README) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | missed: 16 of the 21 units pass on their present RTL (the spur scheduler, 49,649 cells, +0.44 ns setup and +0.06 ns hold at WC; the spur port with its clock crossings +0.46 ns at WC), `icn_ts` failed in its hold repair, `icn_bqm`, `icn_qci`, `icn_regs` and the host port's scheduler have no layout of their present RTL, and the top-level wiring between units is not laid out | `make pnr` |
+| Layout of the four-spur, one-trunk build, unit by unit (see the synthesis README) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | missed: `icn_bqm` fails in global routing (15,258 overflowing resources, all near its 7,197 pins at the die edge). 21 of the other 22 units pass, among them the time stamper (47,483 cells, +691 ps setup and +30 ps hold at WC), the spur scheduler (49,649 cells, +442 ps and +58 ps) and the spur port (its clock crossings +462 ps at WC), but only `icn_ts` and `icn_fe` on the present flow. The host port's reader has no layout, and the top-level wiring between units is not laid out | `make pnr` |
 | Layout build's netlist from X in Icarus: control outputs known after reset, ID read, a frame from trunk 0 flooded and started on all four spurs | pass | pass on the design before the fixes of the later review cases (659,540 cells, 16.3 us simulated in 996 CPU seconds); not run again on the present design | `make synth-layout`, `make gate GATE_CONFIG=layout` |
 
 The top-level figures are printed by `make test` (`blocking_spur_ns`, `timestamp_worst_cycles`,

@@ -346,8 +346,8 @@ hour, and 60,000 cells in 18 GB), because each of its six schedulers alone is ab
 `make pnr` therefore lays it out unit by unit. Every unit instantiated by `icn_switch` but the
 core reset synchronizer is listed in `syn/layout_units` with the parameters its instance has in
 the layout build and a core utilization, and the flow runs once per unit from the same
-`syn/config.mk` and `syn/constraint.sdc`. `ICN_UNIT` selects the unit, the unit's module becomes the design, and the
-core is sized from its cells and macros. Units of one kind differ only in their port number, so
+`syn/config.mk` and `syn/constraint.sdc`. `ICN_UNIT` selects the unit, the unit's module
+becomes the design, and the core is sized from its cells and macros. Units of one kind differ only in their port number, so
 one instance stands for all of them (spur 0 for the spur ports, writers, readers and the spur
 schedulers). The host port's writer, reader and scheduler have lines of their own, because the
 host port's logic differs. The wiring at the top, with the small modules that synthesis
@@ -395,11 +395,12 @@ most 30 sinks and 40 um gave -907.5 ps of WC hold, and buffers every 40 um gave 
 
 ### Running and checking
 
-Detailed routing of a unit may take over 10 GB (13.6 GB for a scheduler, and about 10 GB was
-seen for the spur port), so two at once do not fit in 24 GB. Every unit therefore runs up to
-global routing beside the others, `PNR_JOBS` at a time, and then waits on a lock (`PNR_LOCK`)
-for detailed routing and the final reports. A unit waiting on the lock keeps its job slot. `PNR_CORES` sets the threads of each step. Each
-unit's folder is removed before its run, so no report of an earlier run can be read.
+Detailed routing of a unit may take over 10 GB (18.9 GB for `icn_ts` and 13.6 GB for a
+scheduler), so two at once do not fit in 24 GB. Every unit therefore runs up to global routing
+beside the others, `PNR_JOBS` at a time, and then waits on a lock (`PNR_LOCK`) for detailed
+routing and the final reports. A unit waiting on the lock keeps its job slot. `PNR_CORES` sets
+the threads of each step. Each unit's folder is removed before its run, so no report of an
+earlier run can be read.
 
 A unit passes when every net is routed, the router reports no DRC violation, and setup and
 hold slack are non-negative at both the slow (WC) and fast (BC) corners after extraction.
@@ -425,57 +426,63 @@ default reach of detailed placement, so `DETAIL_PLACEMENT_ARGS` lets a cell move
 
 These units were laid out by `make pnr` (with `PNR_UNITS` set) on a machine shared with other
 builds, several at a time. Cells exclude fill and tap cells, and slacks are in ps. A port unit's
-last column gives the worst slack of its bounded clock crossings at WC and BC.
+last column gives the worst slack of its bounded clock crossings at WC and BC. Every row is of
+the present RTL of its unit. The last column names the flow of the run.
 
-Every row is of the present RTL of its unit. The writer, reader, MIB, time and tick units were
-laid out before the clock crossings were bounded and before the hold repair's buffer budget was
-raised. Neither change reaches them: they hold no `icn_cdc_fifo`, and none of them reached the
-old budget.
+* A is the present flow.
+* B is the flow before the clock pin was placed over the core and before the sink clusters of
+  `CTS_ARGS`, with the hold buffers already allowed. The host writer's run of B came before the
+  timing check was added to the summary.
+* C is the flow before the hold buffers as well, when repair built every delay from `BUFx2`.
+  The C rows from `sched_regs` down agree with a complete run of `make pnr` of that flow from
+  a clean checkout, which also gave the `qci` and `regs` rows. The writer, reader, MIB, time and tick units were laid
+  out before the clock crossings were bounded and before the hold repair's buffer budget was
+  raised. Neither change reaches them, because they hold no `icn_cdc_fifo` and none of them
+  reached the old budget.
 
-| Unit | Module and parameters | Cells | Macros | Area (um2) | Utilization | Nets routed | DRC | WC setup WNS / TNS | WC hold | BC setup WNS / TNS | BC hold | Crossings WC / BC |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| spur_port | `icn_spur_port` (PORT 0) | 16,508 | 0 | 2,284 | 58.0 % | 16,669 of 16,669 | 0 | +461.9 / 0.0 | +29.5 | +493.1 / 0.0 | +27.7 | +461.9 / +493.1 |
-| trunk_port | `icn_trunk_port` (PORT 12) | 16,825 | 0 | 2,317 | 58.8 % | 16,927 of 16,927 | 0 | +387.7 / 0.0 | +30.9 | +468.8 / 0.0 | +5.3 | +387.7 / +468.8 |
-| reassembly | `icn_reassembly` (NUM_PORTS 14 PRESENT 4111) | 8,581 | 0 | 1,140 | 57.8 % | 8,638 of 8,638 | 0 | +1158.8 / 0.0 | +28.2 | +1483.5 / 0.0 | +28.6 | |
-| writer | `icn_bqm_writer` (PORT 0) | 2,926 | 0 | 439 | 56.2 % | 2,944 of 2,944 | 0 | +1064.9 / 0.0 | +23.2 | +1422.5 / 0.0 | +32.2 | |
-| reader | `icn_bqm_reader` (PORT 0) | 4,936 | 0 | 654 | 58.8 % | 5,054 of 5,054 | 0 | +972.2 / 0.0 | +21.7 | +1391.6 / 0.0 | +31.2 | |
-| sched_spur | `icn_sched` (PORT 0) | 49,649 | 1 | 6,452 | 55.3 % | 49,683 of 49,683 | 0 | +441.6 / 0.0 | +57.8 | +754.9 / 0.0 | +16.3 | |
-| sched_trunk | `icn_sched` (PORT 12) | 47,690 | 1 | 6,212 | 55.6 % | 47,734 of 47,734 | 0 | +440.7 / 0.0 | +66.9 | +744.2 / 0.0 | +13.3 | |
-| sched_host | `icn_sched` (PORT 14) | not laid out | | | | | | | | | | |
-| sched_regs | `icn_sched_regs` (PORT_PRESENT 20495) | 2,576 | 0 | 260 | 70.1 % | 3,137 of 3,137 | 0 | +1298.1 / 0.0 | +15.8 | +1555.0 / 0.0 | +31.1 | |
-| bqm | `icn_bqm` (BUF_CELLS 512 NUM_DESC 512) | not laid out | | | | | | | | | | |
-| hdr | `icn_hdr` (SID_ENTRIES 16 FRER_FUNCS 64 PORT_PRESENT 20495) | 21,963 | 0 | 2,785 | 57.2 % | 22,931 of 22,931 | 0 | +269.8 / 0.0 | +26.2 | +680.1 / 0.0 | +28.5 | |
-| fwd | `icn_fwd` (FDB_ENTRIES 256) | 14,637 | 5 | 18,863 | 30.9 % | 14,887 of 14,887 | 0 | +44.7 / 0.0 | +81.9 | +643.4 / 0.0 | +18.6 | |
-| qci | `icn_qci` (FILTERS 32 GATES 8 METERS 8 FRER_FUNCS 64) | not laid out | | | | | | | | | | |
-| frer | `icn_frer` (FUNCS 64) | 14,954 | 9 | 4,486 | 42.3 % | 15,409 of 15,409 | 0 | +229.1 / 0.0 | +62.9 | +638.1 / 0.0 | +2.8 | |
-| mib | `icn_mib` (NUM_SRC 19 COUNT_SRC 524264) | 10,424 | 4 | 2,395 | 43.4 % | 11,151 of 11,151 | 0 | +155.6 / 0.0 | +33.7 | +621.2 / 0.0 | +2.6 | |
-| ts | `icn_ts` (NUM_SPUR 4 NUM_TRUNK 1) | failed in clock tree synthesis, see below | | | | | | | | | | |
-| regs | `icn_regs` (REGION_PRESENT 8191) | not laid out | | | | | | | | | | |
-| host | `icn_host` | 3,798 | 4 | 1,586 | 42.7 % | 4,098 of 4,098 | 0 | +750.8 / 0.0 | +25.5 | +888.0 / 0.0 | +8.9 | |
-| time | `icn_time` | 5,385 | 0 | 750 | 56.8 % | 5,392 of 5,392 | 0 | +1110.2 / 0.0 | +19.6 | +1458.0 / 0.0 | +24.5 | |
-| fe | `icn_fe` | 23,641 | 0 | 2,985 | 59.5 % | 26,294 of 26,294 | 0 | +6.5 / 0.0 | +34.0 | +554.3 / 0.0 | +28.7 | |
-| tick | `icn_tick` (PERIOD 400000) | 101 | 0 | 16 | 63.0 % | 102 of 102 | 0 | +1522.4 / 0.0 | +5.8 | +1647.9 / 0.0 | +30.9 | |
+| Unit | Module and parameters | Cells | Macros | Area (um2) | Utilization | Nets routed | DRC | WC setup WNS / TNS | WC hold | BC setup WNS / TNS | BC hold | Crossings WC / BC | Flow |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| spur_port | `icn_spur_port` (PORT 0) | 16,508 | 0 | 2,284 | 58.0 % | 16,669 of 16,669 | 0 | +461.9 / 0.0 | +29.5 | +493.1 / 0.0 | +27.7 | +461.9 / +493.1 | C |
+| trunk_port | `icn_trunk_port` (PORT 12) | 16,825 | 0 | 2,317 | 58.8 % | 16,927 of 16,927 | 0 | +387.7 / 0.0 | +30.9 | +468.8 / 0.0 | +5.3 | +387.7 / +468.8 | C |
+| reassembly | `icn_reassembly` (NUM_PORTS 14 PRESENT 4111) | 8,581 | 0 | 1,140 | 57.8 % | 8,638 of 8,638 | 0 | +1158.8 / 0.0 | +28.2 | +1483.5 / 0.0 | +28.6 | | C |
+| writer | `icn_bqm_writer` (PORT 0) | 2,926 | 0 | 439 | 56.2 % | 2,944 of 2,944 | 0 | +1064.9 / 0.0 | +23.2 | +1422.5 / 0.0 | +32.2 | | C |
+| writer_host | `icn_bqm_writer` (PORT 14) | 3,139 | 0 | 481 | 56.2 % | 3,173 of 3,173 | 0 | +1065.9 / 0.0 | +22.5 | +1444.7 / 0.0 | +31.6 | | B |
+| reader | `icn_bqm_reader` (PORT 0) | 4,936 | 0 | 654 | 58.8 % | 5,054 of 5,054 | 0 | +972.2 / 0.0 | +21.7 | +1391.6 / 0.0 | +31.2 | | C |
+| reader_host | `icn_bqm_reader` (PORT 14) | not laid out | | | | | | | | | | | |
+| sched_spur | `icn_sched` (PORT 0) | 49,649 | 1 | 6,452 | 55.3 % | 49,683 of 49,683 | 0 | +441.6 / 0.0 | +57.8 | +754.9 / 0.0 | +16.3 | | C |
+| sched_trunk | `icn_sched` (PORT 12) | 47,690 | 1 | 6,212 | 55.6 % | 47,734 of 47,734 | 0 | +440.7 / 0.0 | +66.9 | +744.2 / 0.0 | +13.3 | | C |
+| sched_host | `icn_sched` (PORT 14) | 40,118 | 1 | 5,484 | 53.6 % | 40,100 of 40,100 | 0 | +181.6 / 0.0 | +60.4 | +636.4 / 0.0 | +25.0 | | B |
+| sched_regs | `icn_sched_regs` (PORT_PRESENT 20495) | 2,576 | 0 | 260 | 70.1 % | 3,137 of 3,137 | 0 | +1298.1 / 0.0 | +15.8 | +1555.0 / 0.0 | +31.1 | | C |
+| bqm | `icn_bqm` (BUF_CELLS 512 NUM_DESC 512) | failed in global routing, see below | | | | | | | | | | | A |
+| hdr | `icn_hdr` (SID_ENTRIES 16 FRER_FUNCS 64 PORT_PRESENT 20495) | 21,963 | 0 | 2,785 | 57.2 % | 22,931 of 22,931 | 0 | +269.8 / 0.0 | +26.2 | +680.1 / 0.0 | +28.5 | | C |
+| fwd | `icn_fwd` (FDB_ENTRIES 256) | 14,637 | 5 | 18,863 | 30.9 % | 14,887 of 14,887 | 0 | +44.7 / 0.0 | +81.9 | +643.4 / 0.0 | +18.6 | | C |
+| qci | `icn_qci` (FILTERS 32 GATES 8 METERS 8 FRER_FUNCS 64) | 71,076 | 4 | 10,628 | 44.2 % | 71,295 of 71,295 | 0 | +333.3 / 0.0 | +44.4 | +1136.1 / 0.0 | +1.5 | | C |
+| frer | `icn_frer` (FUNCS 64) | 14,954 | 9 | 4,486 | 42.3 % | 15,409 of 15,409 | 0 | +229.1 / 0.0 | +62.9 | +638.1 / 0.0 | +2.8 | | C |
+| mib | `icn_mib` (NUM_SRC 19 COUNT_SRC 524264) | 10,424 | 4 | 2,395 | 43.4 % | 11,151 of 11,151 | 0 | +155.6 / 0.0 | +33.7 | +621.2 / 0.0 | +2.6 | | C |
+| ts | `icn_ts` (NUM_SPUR 4 NUM_TRUNK 1) | 47,483 | 2 | 12,951 | 44.4 % | 50,494 of 50,494 | 0 | +691.1 / 0.0 | +29.8 | +1293.4 / 0.0 | +18.1 | | A |
+| regs | `icn_regs` (REGION_PRESENT 8191) | 11,632 | 0 | 1,334 | 61.6 % | 12,326 of 12,326 | 0 | +1102.9 / 0.0 | +23.3 | +1435.6 / 0.0 | +23.3 | | C |
+| host | `icn_host` | 3,798 | 4 | 1,586 | 42.7 % | 4,098 of 4,098 | 0 | +750.8 / 0.0 | +25.5 | +888.0 / 0.0 | +8.9 | | C |
+| time | `icn_time` | 5,385 | 0 | 750 | 56.8 % | 5,392 of 5,392 | 0 | +1110.2 / 0.0 | +19.6 | +1458.0 / 0.0 | +24.5 | | C |
+| fe | `icn_fe` | 21,579 | 0 | 2,819 | 56.2 % | 24,300 of 24,300 | 0 | +28.8 / 0.0 | +8.7 | +565.1 / 0.0 | +15.8 | | A |
+| tick | `icn_tick` (PERIOD 400000) | 101 | 0 | 16 | 63.0 % | 102 of 102 | 0 | +1522.4 / 0.0 | +5.8 | +1647.9 / 0.0 | +30.9 | | C |
 
-Every unit that finished passed, each on its first run of its present RTL. The spur scheduler
-took 58 minutes on four threads with a peak of 13.6 GB in detailed routing. The trunk
-scheduler's detailed routing, run beside a full-size synthesis, was stopped by the kernel for
-lack of memory and run again from its global route, so no more than one scheduler and one
-smaller unit should be laid out at a time. The units marked "not laid out" have no layout of their present RTL, for lack of
-time and memory.
+Every unit that routed passed. Only `icn_ts` and `icn_fe` were laid out again after the last
+change to the flow, and the units of flows B and C were not. `icn_fe` gained 22 ps of setup
+slack at WC on flow A. On flow A the hold repair of `icn_ts` found 4,166 endpoints 325 ps short
+after clock tree synthesis and inserted 786 buffers, against 5,127 on flow B and 38,476, which
+did not fit, on flow C.
 
-`icn_ts` failed in clock tree synthesis. Its hold repair put 38,476 buffers on 4,629 endpoints,
-and detailed placement could not place 5,386 of them. Nearly all of these endpoints are fed from
-the unit's inputs, which the SDC gives a minimum delay of 50 ps after the ideal clock edge, while
-the flops they reach sit several hundred ps down the unit's clock tree. At the top level those
-inputs come from flops on the same tree, so the repair is for a delay that the assembled switch
-would not have. Taking a unit's input delays from the clock arrival at one of its own flops
-(`set_input_delay -reference_pin`) would model that, but it was not tried, because it changes the
-constraints of every unit already signed off.
+`icn_bqm` failed in global routing with 15,258 overflowing routing resources. Every congested
+region lies within 60 um of the die edge, 93 % of them within 20 um, where its 7,197 pins sit,
+while the core as a whole uses 19 % of its routing resources. Its core utilization is 50 %,
+which gives a 377 um die. Before that, its hold repair after clock tree synthesis stopped with
+159 endpoints at most 187 ps short at WC. A second call of the same repair on that placement,
+run alone, closed them with 382 buffers, but the flow calls it once.
 
-The hold repair after clock tree synthesis and after global routing may add as many buffers as
-the unit has cells (`syn/repair_buffers.tcl`). With the stock budget of 20 %, `icn_fwd` stopped
-in clock tree synthesis after 3,303 buffers with hold still at -89 ps. With the larger budget
-the same repair met hold with 3,579.
+Detailed routing is the longest step and takes the most memory. `icn_ts` routed in 99 minutes on
+four threads with a peak of 18.9 GB, the host scheduler in 85 minutes on three threads with
+11.8 GB, and `icn_fe` in 53 minutes with 7.1 GB. The spur scheduler took 13.6 GB on four threads
+on flow C.
 
 ## Gate-level check
 
