@@ -2152,13 +2152,15 @@ Timing and synthesis
   no setup violation, but its hold repair left 159 endpoints at most 187 ps short at WC, and
   setup 8.9 ps short. A second call of the same repair on that
   placement closed them with 382 more buffers (+0.7 ps at WC, 0.0 at BC), but the flow makes
-  one call. Pins on more layers or spread along the whole edge, and a repair that is called
-  again while it makes progress, are the next steps. None was tried in a full run.
-* Of the other units, only ``icn_ts`` and ``icn_fe`` were laid out on the present flow, and both
-  pass (synthesis README, "Layout results"). The host port's scheduler and writer pass on the
-  flow before the clock pin and the sink clusters, and every other unit passes on the flow
-  before the hold buffers as well. These were not laid out again after the last change to the
-  flow, and the host port's reader has no layout. No complete ``make pnr`` of the present flow
+  one call. Global routing alone on that placement, with five congestion iterations, left 19,704
+  overflowing resources with its pins on two layers and 7,148 with them on four. Pins on four
+  layers and a repair that is called again while it makes progress are the next steps, and
+  neither was tried in a full run.
+* The other 22 units pass (synthesis README, "Layout results"). Eight of them were laid out on
+  the present flow: the time stamper, frame end, forwarding, header, spur and trunk ports, and
+  the host port's writer and reader. The host port's scheduler passes on the flow before the
+  clock pin and the sink clusters, and the other 13 units on the flow before the hold buffers as
+  well. These 14 were not laid out again after the last change to the flow. No complete ``make pnr`` of the present flow
   has run, because the units route one at a time and a single detailed route takes up to
   99 minutes and 18.9 GB. The wiring at the top level between the units is not laid out by
   this flow at all.

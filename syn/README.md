@@ -431,8 +431,7 @@ the present RTL of its unit. The last column names the flow of the run.
 
 * A is the present flow.
 * B is the flow before the clock pin was placed over the core and before the sink clusters of
-  `CTS_ARGS`, with the hold buffers already allowed. The host writer's run of B came before the
-  timing check was added to the summary.
+  `CTS_ARGS`, with the hold buffers already allowed.
 * C is the flow before the hold buffers as well, when repair built every delay from `BUFx2`.
   The C rows from `sched_regs` down agree with a complete run of `make pnr` of that flow from
   a clean checkout, which also gave the `qci` and `regs` rows. The writer, reader, MIB, time and tick units were laid
@@ -442,20 +441,20 @@ the present RTL of its unit. The last column names the flow of the run.
 
 | Unit | Module and parameters | Cells | Macros | Area (um2) | Utilization | Nets routed | DRC | WC setup WNS / TNS | WC hold | BC setup WNS / TNS | BC hold | Crossings WC / BC | Flow |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| spur_port | `icn_spur_port` (PORT 0) | 16,508 | 0 | 2,284 | 58.0 % | 16,669 of 16,669 | 0 | +461.9 / 0.0 | +29.5 | +493.1 / 0.0 | +27.7 | +461.9 / +493.1 | C |
-| trunk_port | `icn_trunk_port` (PORT 12) | 16,825 | 0 | 2,317 | 58.8 % | 16,927 of 16,927 | 0 | +387.7 / 0.0 | +30.9 | +468.8 / 0.0 | +5.3 | +387.7 / +468.8 | C |
+| spur_port | `icn_spur_port` (PORT 0) | 15,176 | 0 | 2,173 | 55.2 % | 15,383 of 15,383 | 0 | +429.6 / 0.0 | +6.2 | +478.2 / 0.0 | +12.4 | +429.6 / +478.2 | A |
+| trunk_port | `icn_trunk_port` (PORT 12) | 15,075 | 0 | 2,176 | 55.2 % | 15,223 of 15,223 | 0 | +347.3 / 0.0 | +9.0 | +448.3 / 0.0 | +3.0 | +347.3 / +448.3 | A |
 | reassembly | `icn_reassembly` (NUM_PORTS 14 PRESENT 4111) | 8,581 | 0 | 1,140 | 57.8 % | 8,638 of 8,638 | 0 | +1158.8 / 0.0 | +28.2 | +1483.5 / 0.0 | +28.6 | | C |
 | writer | `icn_bqm_writer` (PORT 0) | 2,926 | 0 | 439 | 56.2 % | 2,944 of 2,944 | 0 | +1064.9 / 0.0 | +23.2 | +1422.5 / 0.0 | +32.2 | | C |
-| writer_host | `icn_bqm_writer` (PORT 14) | 3,139 | 0 | 481 | 56.2 % | 3,173 of 3,173 | 0 | +1065.9 / 0.0 | +22.5 | +1444.7 / 0.0 | +31.6 | | B |
+| writer_host | `icn_bqm_writer` (PORT 14) | 3,083 | 0 | 473 | 55.2 % | 3,136 of 3,136 | 0 | +991.3 / 0.0 | +2.6 | +1406.1 / 0.0 | +20.1 | | A |
 | reader | `icn_bqm_reader` (PORT 0) | 4,936 | 0 | 654 | 58.8 % | 5,054 of 5,054 | 0 | +972.2 / 0.0 | +21.7 | +1391.6 / 0.0 | +31.2 | | C |
-| reader_host | `icn_bqm_reader` (PORT 14) | not laid out | | | | | | | | | | | |
+| reader_host | `icn_bqm_reader` (PORT 14) | 3,054 | 0 | 443 | 55.6 % | 3,161 of 3,161 | 0 | +1038.2 / 0.0 | +6.7 | +1421.7 / 0.0 | +22.0 | | A |
 | sched_spur | `icn_sched` (PORT 0) | 49,649 | 1 | 6,452 | 55.3 % | 49,683 of 49,683 | 0 | +441.6 / 0.0 | +57.8 | +754.9 / 0.0 | +16.3 | | C |
 | sched_trunk | `icn_sched` (PORT 12) | 47,690 | 1 | 6,212 | 55.6 % | 47,734 of 47,734 | 0 | +440.7 / 0.0 | +66.9 | +744.2 / 0.0 | +13.3 | | C |
 | sched_host | `icn_sched` (PORT 14) | 40,118 | 1 | 5,484 | 53.6 % | 40,100 of 40,100 | 0 | +181.6 / 0.0 | +60.4 | +636.4 / 0.0 | +25.0 | | B |
 | sched_regs | `icn_sched_regs` (PORT_PRESENT 20495) | 2,576 | 0 | 260 | 70.1 % | 3,137 of 3,137 | 0 | +1298.1 / 0.0 | +15.8 | +1555.0 / 0.0 | +31.1 | | C |
 | bqm | `icn_bqm` (BUF_CELLS 512 NUM_DESC 512) | failed in global routing, see below | | | | | | | | | | | A |
-| hdr | `icn_hdr` (SID_ENTRIES 16 FRER_FUNCS 64 PORT_PRESENT 20495) | 21,963 | 0 | 2,785 | 57.2 % | 22,931 of 22,931 | 0 | +269.8 / 0.0 | +26.2 | +680.1 / 0.0 | +28.5 | | C |
-| fwd | `icn_fwd` (FDB_ENTRIES 256) | 14,637 | 5 | 18,863 | 30.9 % | 14,887 of 14,887 | 0 | +44.7 / 0.0 | +81.9 | +643.4 / 0.0 | +18.6 | | C |
+| hdr | `icn_hdr` (SID_ENTRIES 16 FRER_FUNCS 64 PORT_PRESENT 20495) | 20,165 | 0 | 2,632 | 54.0 % | 21,208 of 21,208 | 0 | +246.3 / 0.0 | +5.3 | +659.0 / 0.0 | +9.0 | | A |
+| fwd | `icn_fwd` (FDB_ENTRIES 256) | 11,690 | 5 | 18,662 | 30.6 % | 11,976 of 11,976 | 0 | +477.8 / 0.0 | +45.7 | +771.6 / 0.0 | +16.1 | | A |
 | qci | `icn_qci` (FILTERS 32 GATES 8 METERS 8 FRER_FUNCS 64) | 71,076 | 4 | 10,628 | 44.2 % | 71,295 of 71,295 | 0 | +333.3 / 0.0 | +44.4 | +1136.1 / 0.0 | +1.5 | | C |
 | frer | `icn_frer` (FUNCS 64) | 14,954 | 9 | 4,486 | 42.3 % | 15,409 of 15,409 | 0 | +229.1 / 0.0 | +62.9 | +638.1 / 0.0 | +2.8 | | C |
 | mib | `icn_mib` (NUM_SRC 19 COUNT_SRC 524264) | 10,424 | 4 | 2,395 | 43.4 % | 11,151 of 11,151 | 0 | +155.6 / 0.0 | +33.7 | +621.2 / 0.0 | +2.6 | | C |
@@ -466,9 +465,9 @@ the present RTL of its unit. The last column names the flow of the run.
 | fe | `icn_fe` | 21,579 | 0 | 2,819 | 56.2 % | 24,300 of 24,300 | 0 | +28.8 / 0.0 | +8.7 | +565.1 / 0.0 | +15.8 | | A |
 | tick | `icn_tick` (PERIOD 400000) | 101 | 0 | 16 | 63.0 % | 102 of 102 | 0 | +1522.4 / 0.0 | +5.8 | +1647.9 / 0.0 | +30.9 | | C |
 
-Every unit that routed passed. Only `icn_ts` and `icn_fe` were laid out again after the last
-change to the flow, and the units of flows B and C were not. `icn_fe` gained 22 ps of setup
-slack at WC on flow A. On flow A the hold repair of `icn_ts` found 4,166 endpoints 325 ps short
+Every unit that routed passed. Eight units were laid out on flow A, and the units of flows B
+and C were not laid out again after the last change to the flow. `icn_fwd` gained 433 ps of
+setup slack at WC on flow A and `icn_fe` 22 ps. On flow A the hold repair of `icn_ts` found 4,166 endpoints 325 ps short
 after clock tree synthesis and inserted 786 buffers, against 5,127 on flow B and 38,476, which
 did not fit, on flow C.
 
@@ -478,6 +477,10 @@ while the core as a whole uses 19 % of its routing resources. Its core utilizati
 which gives a 377 um die. Before that, its hold repair after clock tree synthesis stopped with
 159 endpoints at most 187 ps short at WC. A second call of the same repair on that placement,
 run alone, closed them with 382 buffers, but the flow calls it once.
+
+On the same placement, global routing alone with five rather than 30 congestion iterations left
+19,704 overflowing resources with the pins on M4 and M5, as in the flow, and 7,148 with the pins
+placed again on M4 and M6 and on M5 and M7. No full run was made with pins on four layers.
 
 Detailed routing is the longest step and takes the most memory. `icn_ts` routed in 99 minutes on
 four threads with a peak of 18.9 GB, the host scheduler in 85 minutes on three threads with
