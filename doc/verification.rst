@@ -2150,9 +2150,9 @@ Timing and synthesis
   within 60 um of the die edge, 93 % of them within 20 um, where its 7,197 pins sit. Before
   that, at 50 % core utilization on a 377 um die, the repair after clock tree synthesis found
   no setup violation, but its hold repair left 159 endpoints at most 187 ps short at WC, and
-  setup 8.9 ps short. A second call of the same repair on that
-  placement closed them with 382 more buffers (+0.7 ps at WC, 0.0 at BC), but the flow makes
-  one call. Global routing alone on that placement, with five congestion iterations, left 19,704
+  setup 8.9 ps short. A second call of the same repair on that placement closed them with 382
+  more buffers (+0.7 ps at WC, 0.0 at BC), but the flow calls it once after clock tree
+  synthesis. Global routing alone on that placement, with five congestion iterations, left 19,704
   overflowing resources with its pins on two layers and 7,148 with them on four. Pins on four
   layers and a repair that is called again while it makes progress are the next steps, and
   neither was tried in a full run.
@@ -2160,9 +2160,9 @@ Timing and synthesis
   the present flow: the time stamper, frame end, forwarding, header, spur and trunk ports, and
   the host port's writer and reader. The host port's scheduler passes on the flow before the
   clock pin and the sink clusters, and the other 13 units on the flow before the hold buffers as
-  well. These 14 were not laid out again after the last change to the flow. No complete ``make pnr`` of the present flow
-  has run, because the units route one at a time and a single detailed route takes up to
-  99 minutes and 18.9 GB. The wiring at the top level between the units is not laid out by
+  well. These 14 were not laid out again after the last change to the flow. No complete
+  ``make pnr`` of the present flow has run, because the units route one at a time and a single
+  detailed route took up to 99 minutes and 18.9 GB. The wiring at the top level between the units is not laid out by
   this flow at all.
 * An earlier layout of the whole layout build placed the packet buffer's write enable across 24
   macros and about 400 um with only 0.21 ns of slack, before clock tree and routing. Every bank
@@ -2309,8 +2309,8 @@ Coverage and CI
   to about 217 (a second, small build of ``tb_top``, line clocks whose falling edges come on core
   clock edges, and model calls compiled once). The layout build of ``tb_top`` and the tests of the
   later review cases brought it back to about 240 in one rehearsal, and the newest run, beside
-  layout runs, took 309 (see "CPU time of a CI run"). What remains is mostly in the 17 full-size tests, the unit testbenches' builds, the
-  checkers' third of every top-level run, and the 30 minutes the FIFO's order proof takes when it
-  runs out of time.
+  layout runs, took 309 (see "CPU time of a CI run"). What remains is mostly in the 17
+  full-size tests, the unit testbenches' builds, the checkers' third of every top-level run, and
+  the 30 minutes the FIFO's order proof takes when it runs out of time.
 * ``unit-bqm`` waits for the first init walk after power-up without a bound of its own, unlike the
   walk after a later reset, so a walk that never ends (M25) is caught only by the 20 ms watchdog.

@@ -84,7 +84,7 @@ reading that no test drives, are listed in `doc/verification.rst`.
 | Core clock, worst setup slack at the slow corner after full-size synthesis, before placement (ideal clocks, fanout trees of `BUFx4` above 24 loads) | 400 MHz | met: +1.33 ns, no failing endpoint; worst path inside the Qci gate engine, 13 cells. Every bounded clock crossing met, the tightest the timestamp pointers with +355 ps of their 500 ps | `make synth` |
 | Cells after full-size synthesis | none stated | 1,389,664 (210,661 of them flops), 338,326 um2 with the macros; per unit in the synthesis README | `make synth` |
 | RAM macros after full-size synthesis | none stated | 40 `fakeram7_2048x39` and 42 `fakeregfile_128x64`, 145,712 um2 | `make synth` |
-| Layout of the four-spur, one-trunk build, unit by unit (see the synthesis README) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | missed: `icn_bqm` fails in global routing (15,258 overflowing resources, all near its 7,197 pins at the die edge). the other 22 units pass, among them the time stamper (47,483 cells, +691 ps setup and +30 ps hold at WC) and the spur port (its clock crossings +430 ps at WC) on the present flow, and the spur scheduler (49,649 cells, +442 ps and +58 ps) on an earlier flow; 14 units were not laid out again after the last flow change. The top-level wiring between units is not laid out | `make pnr` |
+| Layout of the four-spur, one-trunk build, unit by unit (see the synthesis README) | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | missed: `icn_bqm` fails in global routing (15,258 overflowing resources, all near its 7,197 pins at the die edge). The other 22 units pass, among them the time stamper (47,483 cells, +691 ps setup and +30 ps hold at WC) and the spur port (its clock crossings +430 ps at WC) on the present flow, and the spur scheduler (49,649 cells, +442 ps and +58 ps) on an earlier flow; 14 units were not laid out again after the last flow change. The top-level wiring between units is not laid out | `make pnr` |
 | Layout build's netlist from X in Icarus: control outputs known after reset, ID read, a frame from trunk 0 flooded and started on all four spurs | pass | pass on the design before the fixes of the later review cases (659,540 cells, 16.3 us simulated in 996 CPU seconds); not run again on the present design | `make synth-layout`, `make gate GATE_CONFIG=layout` |
 
 The top-level figures are printed by `make test` (`blocking_spur_ns`, `timestamp_worst_cycles`,

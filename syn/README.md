@@ -347,7 +347,8 @@ hour, and 60,000 cells in 18 GB), because each of its six schedulers alone is ab
 core reset synchronizer is listed in `syn/layout_units` with the parameters its instance has in
 the layout build and a core utilization, and the flow runs once per unit from the same
 `syn/config.mk` and `syn/constraint.sdc`. `ICN_UNIT` selects the unit, the unit's module
-becomes the design, and the core is sized from its cells and macros. Units of one kind differ only in their port number, so
+becomes the design, and the core is sized from its cells and macros. Units of one kind differ
+only in their port number, so
 one instance stands for all of them (spur 0 for the spur ports, writers, readers and the spur
 schedulers). The host port's writer, reader and scheduler have lines of their own, because the
 host port's logic differs. The wiring at the top, with the small modules that synthesis
@@ -434,8 +435,8 @@ the present RTL of its unit. The last column names the flow of the run.
   `CTS_ARGS`, with the hold buffers already allowed.
 * C is the flow before the hold buffers as well, when repair built every delay from `BUFx2`.
   The C rows from `sched_regs` down agree with a complete run of `make pnr` of that flow from
-  a clean checkout, which also gave the `qci` and `regs` rows. The writer, reader, MIB, time and tick units were laid
-  out before the clock crossings were bounded and before the hold repair's buffer budget was
+  a clean checkout, which also gave the `qci` and `regs` rows. The writer, reader, MIB, time
+  and tick units were laid out before the clock crossings were bounded and before the hold repair's buffer budget was
   raised. Neither change reaches them, because they hold no `icn_cdc_fifo` and none of them
   reached the old budget.
 
@@ -467,8 +468,8 @@ the present RTL of its unit. The last column names the flow of the run.
 
 Every unit that routed passed. Eight units were laid out on flow A, and the units of flows B
 and C were not laid out again after the last change to the flow. `icn_fwd` gained 433 ps of
-setup slack at WC on flow A and `icn_fe` 22 ps. On flow A the hold repair of `icn_ts` found 4,166 endpoints 325 ps short
-after clock tree synthesis and inserted 786 buffers, against 5,127 on flow B and 38,476, which
+setup slack at WC on flow A and `icn_fe` 22 ps. On flow A the hold repair of `icn_ts` found
+4,166 endpoints 325 ps short after clock tree synthesis and inserted 786 buffers, against 5,127 on flow B and 38,476, which
 did not fit, on flow C.
 
 `icn_bqm` failed in global routing with 15,258 overflowing routing resources. Every congested
@@ -476,7 +477,7 @@ region lies within 60 um of the die edge, 93 % of them within 20 um, where its 7
 while the core as a whole uses 19 % of its routing resources. Its core utilization is 50 %,
 which gives a 377 um die. Before that, its hold repair after clock tree synthesis stopped with
 159 endpoints at most 187 ps short at WC. A second call of the same repair on that placement,
-run alone, closed them with 382 buffers, but the flow calls it once.
+run alone, closed them with 382 buffers, but the flow calls it once after clock tree synthesis.
 
 On the same placement, global routing alone with five rather than 30 congestion iterations left
 19,704 overflowing resources with the pins on M4 and M5, as in the flow, and 7,148 with the pins
